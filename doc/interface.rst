@@ -1,0 +1,595 @@
+Uster-WMMSE interface specification
+===================================
+
+Uster-WMMSE computes downlink WMMSE precoders, one subband job at a time. Software writes a job
+descriptor and the channel into memory, pushes the descriptor address into a register, and later
+pops a completion that points it to the precoder and the result record the block has written back.
+This document specifies everything seen at the ports of ``ust_top``: the signals, the registers,
+the memory layouts, the arithmetic and the algorithm. A testbench and a reference model can be
+written from it alone.
+
+Builds
+------
+
+Two builds ship. They differ only in the constants below, which are also readable from the
+``BUILD`` and ``BUILD2`` registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - large
+     - small
+   * - M_max, transmit antennas
+     - 64
+     - 32
+   * - L_max, layers
+     - 16
+     - 8
+   * - K_max, users
+     - 16
+     - 8
+   * - N_max, receive rows
+     - 64
+     - 32
+   * - lanes
+     - 32
+     - 8
+   * - AXI4 data width (bits)
+     - 256
+     - 128
+   * - build id
+     - 0x4c
+     - 0x53
+
+Ports
+-----
+
+There is one clock and one reset. ``rst_n`` is also the ARESETn of both AXI ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - function
+   * - ``clk``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - reset, active low, asserted asynchronously
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - slave
+     - address 12, data 32
+     - AXI4-Lite register port. Signals: ``awaddr``, ``awprot``, ``awvalid``, ``awready``,
+       ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
+       ``araddr``, ``arprot``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``,
+       ``rready``.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - master
+     - address 32, data 256 or 128, id 4
+     - AXI4 memory port. Signals: ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``awlock``, ``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``,
+       ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``,
+       ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``,
+       ``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``,
+       ``rready``.
+
+The master issues only INCR bursts of full data width (``axsize`` = log2 of the width in bytes),
+at most 16 beats long, never crossing a 4 KB boundary, all with ID 0, ``axcache`` = 0011,
+``axprot`` = 000 and ``axlock`` = 0. Write strobes are set for exactly the bytes that the block
+defines below, so no other byte is ever written. An SLVERR or DECERR response on any beat counts
+as an error of that transfer.
+
+Reset
+-----
+
+While ``rst_n`` is low the register port holds ``awready``, ``wready``, ``arready``, ``bvalid`` and
+``rvalid`` low, the master holds ``awvalid``, ``wvalid``, ``arvalid`` low and ``bready``,
+``rready`` low, and ``irq`` is low. Reset is released inside the block two clock edges after
+``rst_n`` rises. A register request that is held valid from the first cycle after ``rst_n`` rises
+is accepted once the release is done.
+
+Reset empties the descriptor queue and the completion FIFO, clears every register to its reset
+value and drops the job in flight. No record or completion is produced for a dropped job. Bursts
+in flight are abandoned, as AXI allows only because the interconnect and the memory are reset with
+the block. The contents of the block's internal memories are not cleared, and every job writes
+each region before it reads it.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned addresses. Writes with a partial ``wstrb`` write
+only the enabled bytes. Reads and writes of addresses not listed answer SLVERR and change nothing.
+Writes to read-only registers are ignored and answer OKAY. A read of ``PUSH`` returns zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x55535457
+     - identification
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] M_max, [15:8] L_max, [23:16] K_max, [31:24] N_max
+   * - 0x008
+     - ``BUILD2``
+     - RO
+     - build
+     - [7:0] lanes, [15:8] AXI4 data width in bytes, [23:16] build id
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``. The sequencer starts a job only while it is set. Clearing it lets the job
+       in flight finish.
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x4
+     - [0] busy, a job is in flight. [1] the queue is full. [2] the queue is empty. [3] a
+       completion is waiting.
+   * - 0x018
+     - ``PUSH``
+     - WO
+     - 
+     - descriptor address. The write is refused with SLVERR, and a bit of ``ERROR`` is set, when
+       the queue already holds 32 entries or when bits [5:0] of the address are not zero. A
+       refused push changes no entry.
+   * - 0x01c
+     - ``QLEVEL``
+     - RO
+     - 0
+     - [5:0] descriptors waiting in the queue, 0 to 32, not counting the job in flight
+   * - 0x020
+     - ``COMP_STATUS``
+     - RO
+     - 0
+     - status word of the oldest completion, zero when there is none
+   * - 0x024
+     - ``COMP_POP``
+     - RO
+     - 0
+     - [31] valid, [15:0] tag of the oldest completion. A read that returns valid removes that
+       completion.
+   * - 0x028
+     - ``IRQ_EN``
+     - RW
+     - 0
+     - [0] completion interrupt enable
+   * - 0x02c
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] set when a completion is added to the FIFO
+   * - 0x030
+     - ``ERROR``
+     - RW1C
+     - 0
+     - [0] a push was refused because the queue was full. [1] a push was refused because its
+       address was misaligned.
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_EN`` are both set.
+
+Where requests meet on one register the outcome is fixed:
+
+- The register port takes one write and one read at a time. AW and W may arrive in either order
+  or together. A read and a write accepted in the same cycle act in the order write, then read,
+  only for ``IRQ_STATUS`` and ``ERROR``; for every other register they touch different state.
+- A hardware event that sets a bit of ``IRQ_STATUS`` or ``ERROR`` in the same cycle as a write of
+  one to that bit leaves the bit set.
+- A push accepted in the cycle in which the sequencer takes an entry is refused if the queue held
+  32 entries before that cycle.
+- A read of ``COMP_POP`` in the cycle in which a completion is added to an empty FIFO returns
+  not valid. The new completion is seen by the next read.
+- Software reads ``COMP_STATUS`` and then ``COMP_POP`` to take one completion whole.
+
+The completion FIFO holds 32 entries. When it is full the sequencer waits before it retires the
+next job, so no completion is ever lost.
+
+Jobs
+----
+
+A job is described by a descriptor of 320 bytes at a 64-byte aligned address. Software writes
+the descriptor, the channel and, for a warm start, the start precoder into memory, then writes
+the descriptor address to ``PUSH``. The block runs jobs one at a time in queue order. For each
+job it reads the descriptor, validates it, reads the channel, computes, writes the precoder and
+then the result record, waits for every write response, and then adds ``{tag, status}`` to the
+completion FIFO and sets ``IRQ_STATUS[0]``. Every descriptor pushed and not dropped by a reset
+completes exactly once, in push order.
+
+Descriptor
+~~~~~~~~~~
+
+Words are 32-bit little-endian at byte offset 4 x word. Floating fields use the wide format
+(below), which has the bit layout of IEEE single precision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [6:0]
+     - M, transmit antennas
+   * - 0
+     - [12:8]
+     - K, users
+   * - 0
+     - [19:16]
+     - I, iteration limit
+   * - 0
+     - [23:20]
+     - R, section round count
+   * - 0
+     - [24]
+     - start mode: 0 matched filter, 1 warm start
+   * - 1
+     - [15:0]
+     - tag, returned in the completion and the record
+   * - 2
+     - 
+     - P, power budget
+   * - 3
+     - 
+     - convergence threshold, zero disables the test
+   * - 4
+     - 
+     - H address
+   * - 5
+     - 
+     - warm-start V address, read only for a warm start
+   * - 6
+     - 
+     - output V address
+   * - 7
+     - 
+     - record address
+   * - 16 + 4k
+     - [2:0], [9:8]
+     - N_k receive rows, d_k streams of user k
+   * - 17 + 4k
+     - 
+     - alpha_k, priority weight
+   * - 18 + 4k
+     - 
+     - sigma_k^2, noise power
+
+Unlisted words and bits are ignored. User entries run for k = 0 to 15 in both builds, and only
+the first K are read for meaning. Users are stacked in order: user k's rows of H are rows
+N_0 + ... + N_(k-1) onward, and its layers are layers d_0 + ... + d_(k-1) onward. N is the sum of
+N_k and L the sum of d_k.
+
+Validation
+~~~~~~~~~~
+
+A descriptor that breaks any rule below is rejected. Nothing more is read for it, no internal
+state of the next job is touched, and it retires in its turn with status REJECTED and the
+lowest-numbered reason that applies. Per-user rules apply to users 0 to K-1 when K itself is
+valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - rule broken
+   * - 1
+     - 4 <= M <= M_max
+   * - 2
+     - 1 <= K <= K_max
+   * - 3
+     - 1 <= N_k <= 4
+   * - 4
+     - 1 <= d_k <= min(2, N_k)
+   * - 5
+     - L <= M and L <= L_max
+   * - 6
+     - N <= N_max
+   * - 7
+     - 1 <= I <= 8
+   * - 8
+     - 1 <= R <= 10
+   * - 9
+     - P positive and finite (sign 0, exponent 1 to 254)
+   * - 10
+     - every alpha_k positive and finite
+   * - 11
+     - every sigma_k^2 positive and finite
+   * - 12
+     - threshold zero, or positive and finite
+   * - 13
+     - H address 64-byte aligned
+   * - 14
+     - output V address, and for a warm start the warm-start V address, 64-byte aligned
+   * - 15
+     - record address 64-byte aligned
+
+A rejected job's record is written unless the record address is misaligned, in which case the
+job retires through the completion FIFO only.
+
+Channel and precoder in memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Complex values are held in block-floating form. An element is 32 bits: the real part I in bits
+[15:0] and the imaginary part Q in bits [31:16], each a 16-bit two's complement integer. With the
+shared exponent e (a signed byte) the element's value is (I + jQ) x 2^(e - 15).
+
+.. list-table::
+   :header-rows: 1
+
+   * - matrix
+     - byte offset
+     - contents
+   * - H (N x M), at the H address
+     - r
+     - exponent of row r, for r = 0 to N-1
+   * - 
+     - 64 + 4 (r M + m)
+     - element H[r, m]
+   * - V (M x L), at a V address
+     - l
+     - exponent of column l, for l = 0 to L-1
+   * - 
+     - 64 + 4 (l M + m)
+     - element V[m, l]
+
+The block reads H and a warm-start V with whole bursts and ignores bytes it does not use. It
+writes the emitted V with strobes on bytes 0 to L-1 and 64 to 64 + 4LM - 1 of the output V
+address and on no other byte.
+
+The emitted V is converted from the internal fp24 values column by column. Let E_max be the
+largest biased exponent over the real and imaginary parts of the column's nonzero values. The
+column exponent is e = E_max - 126, clamped to -128 to 127, or 0 for an all-zero column. Each
+part becomes round-to-nearest-even(x 2^(15 - e)), saturated to -32768 to 32767.
+
+Result record
+~~~~~~~~~~~~~
+
+The record is 64 bytes at the record address and is always written whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - status word
+   * - 1
+     - [15:0] tag
+   * - 2
+     - final multiplier mu (wide)
+   * - 3
+     - [3:0] n, the number of WSR values reported
+   * - 4 to 11
+     - WSR_1 to WSR_8 (wide), zero past n
+   * - 12 to 15
+     - zero
+
+Status word
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - [3:0]
+     - code
+     - 0 OK, 1 REJECTED, 2 DESC_ERROR, 3 READ_ERROR, 4 WRITE_ERROR
+   * - [15:8]
+     - reason
+     - reject reason, zero otherwise
+   * - 16
+     - NUMERIC
+     - a non-positive pivot of some R'_k was replaced by sigma_k^2
+   * - 17
+     - NONMONOTONE
+     - the sum-rate guard stopped the job and the earlier V was emitted
+   * - 18
+     - CONVERGED
+     - the convergence test stopped the job
+   * - 19
+     - MU0_INFEASIBLE
+     - the mu = 0 probe of some iteration was infeasible
+   * - 20
+     - START_V
+     - the emitted V is the start V, and the reported multiplier is zero
+   * - 21
+     - SEARCH_FAIL
+     - no probe of a search was feasible, the job stopped and the V that entered that iteration
+       was emitted
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+     - status code
+   * - any validation rule broken
+     - nothing more is read, the record is written if its address is aligned
+     - REJECTED
+   * - error response while reading the descriptor
+     - no record is written, the tag in the completion is zero
+     - DESC_ERROR
+   * - error response while reading H or the warm-start V
+     - the job stops, no V is written, the record is written with n = 0
+     - READ_ERROR
+   * - error response on a write of V
+     - the record is still written
+     - WRITE_ERROR
+   * - error response on the record write
+     - the completion carries the status
+     - WRITE_ERROR
+
+The next job is never disturbed by an error of the one before.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - layout, msb first
+     - use
+   * - wide
+     - sign, 8-bit exponent biased by 127, 23-bit fraction
+     - accumulators, Gram matrix, solver, user factors, scalars, descriptor and record fields
+   * - fp24
+     - sign, 8-bit exponent biased by 127, 15-bit fraction
+     - stored H, V and G, array operands
+
+Both are taken from the 24-bit format of *An FPGA-Based Real Time Lane Detection System*,
+section 3.1.1, with the fraction widened to 23 bits for the wide format. With biased exponent E
+from 1 to 254 the value is (-1)^s x 1.f x 2^(E - 127). E = 0 is zero, whatever the sign and
+fraction. E = 255 is saturation, a magnitude above every finite value. There are no denormals,
+infinities or NaNs. A complex value is a pair of reals with the real part in the low half.
+
+The arithmetic rules are these:
+
+- Add, multiply and the narrowing of wide to fp24 round the exact result to nearest even, with an
+  unbounded exponent. A rounded result with E below 1 becomes +0 (all bits zero). One with E
+  above 254 becomes saturation of its sign (E = 255, fraction 0).
+- A saturated operand gives a saturated result of the usual sign, except that a product with a
+  zero is +0. Two saturated addends of opposite sign give the first addend.
+- An exact zero sum is +0.
+- A complex product is (ar br - ai bi) + j (ar bi + ai br), each real product rounded and then
+  each sum rounded. A complex sum rounds each part.
+- The reciprocal square root is within 2 ulp of 1/sqrt(x) for every positive finite x. For x of
+  zero or below it gives positive saturation, for a saturated x it gives +0.
+- log2 is within 2^-20 plus one ulp of the result for every positive finite x.
+- Block-floating values convert to fp24 exactly, except that a value below 2^-126 in magnitude
+  becomes zero.
+
+Algorithm
+---------
+
+One job computes the precoder of one subband. H_k is user k's N_k x M channel, H stacks all
+users (N x M), and V = [V_1 ... V_K] is the M x L precoder. The power of V is ||V||_F^2.
+
+Start
+~~~~~
+
+For a matched-filter start, column q of V_k (q < d_k) is the conjugate of row q of H_k, and V is
+then scaled to power P. For a warm start V is read from memory and scaled down to P only if its
+power exceeds P. Scaling multiplies every element by sqrt(P / p), where p is the power of V as
+held in fp24. This start V is V_1.
+
+Iteration i
+~~~~~~~~~~~
+
+With V_i the precoder that entered iteration i, each iteration runs these steps.
+
+1. HV = H V_i.
+2. For each user, R'_k = sum over j != k of (H_k V_j)(H_k V_j)^H + sigma_k^2 I is factored as
+   L_k L_k^H. A pivot of this factorization that is zero or negative is replaced by sigma_k^2 and
+   sets NUMERIC. Then Z_k = L_k^-1 H_k V_k, W_k = I + Z_k^H Z_k, and C_k is the upper-triangular
+   factor with C_k C_k^H = W_k. For d_k = 2 the first pivot of C_k is computed without
+   cancellation as 1 + |c|^2 + ||z_1 - c z_2||^2, where z_1, z_2 are the columns of Z_k and
+   c = z_2^H z_1 / W_k[2,2]. The rate is r_k = log2 det W_k.
+3. WSR_i = sum of alpha_k r_k. This is the sum-rate of V_i. The stopping rules below are applied
+   here.
+4. G = T H, where user k's block of T is T_k = sqrt(alpha_k) C_k^-1 Z_k^H L_k^-1 (d_k x N_k).
+5. B = G G^H (L x L).
+6. The multiplier search finds mu (below). Each probe solves (B + mu I) X = D with
+   D = blkdiag(sqrt(alpha_k) C_k^H), through A = L_A L_A^H, Y = L_A^-1 D and X = L_A^-H Y, and
+   gives p(mu) = ||Y||_F^2 - mu ||X||_F^2.
+7. V_(i+1) = G^H X at the chosen mu. When mu > 0, V_(i+1) is scaled to power P. When mu = 0 it
+   is scaled only if its power exceeds P.
+
+Stopping and the emitted V
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At step 3 of iteration i >= 2 the guard is tested first. When WSR_i < WSR_(i-1) (1 - 2^-10),
+WSR_i is not reported, NONMONOTONE is set and the job emits V_(i-1). Only when the guard passes,
+and the threshold t is not zero, is convergence tested. When WSR_i - WSR_(i-1) <= t WSR_(i-1),
+CONVERGED is set and the job emits V_i. Otherwise the job emits V_(I+1) after the iteration
+limit I. The record therefore lists WSR_1 to WSR_n, where WSR_j always rates V_j. The emitted V
+of a job that ran all I iterations is not rated by the block.
+
+The reported multiplier is the mu that produced the emitted V. For an emitted start V it is zero
+and START_V is set.
+
+Multiplier search
+~~~~~~~~~~~~~~~~~
+
+A probe is infeasible when any pivot of A is at or below 2^-14 of that row's diagonal of A before
+elimination, when a norm or p saturates, or when ||Y||_F^2 > 2^16 P.
+
+1. Probe 0 runs at mu = 0. When it is feasible and p(0) <= P, mu = 0 and the search ends.
+2. Otherwise the bracket is set. The upper bound is mu_hi = ||D||_F^2 / (4P), lowered to
+   tr(B) (sqrt(p(0)/P) - 1) when probe 0 was feasible and that is smaller. When probe 0 was
+   infeasible, mu_hi is raised to 2^-13 of the largest diagonal element of B if that is larger,
+   and MU0_INFEASIBLE is set. The lower bound is mu_lo = (p(0) - P) / (2 ||X_0||_F^2) when
+   probe 0 was feasible. When probe 0 failed a pivot test, mu_lo is 2^-14 of the smallest
+   diagonal element of B among the rows up to and including the first failing row. When it was
+   infeasible for another reason, mu_lo = 2^-24 tr(B). mu_lo is then clamped to at most mu_hi.
+3. Each of R rounds places three probes at the quarter points of [mu_lo, mu_hi] measured in the
+   wide bit pattern: with a and b the patterns of mu_lo and mu_hi as unsigned integers, the
+   probes are at a + floor(q (b - a) / 4) for q = 1, 2, 3, and the three run together. An
+   infeasible probe counts as p = +infinity. With probe 0 = mu_lo and probe 4 = mu_hi, the round
+   keeps [probe q-1, probe q] for the smallest q from 1 to 3 with p(probe q) <= P, and
+   [probe 3, mu_hi] when there is none.
+4. After R rounds mu is the upper end of the bracket. When that is still the initial mu_hi, one
+   more probe runs there. When the probe at the final mu is infeasible, SEARCH_FAIL is set, the
+   job stops and emits V_i.
+
+Reciprocals and square roots come from the reciprocal square root (1/x = rsqrt(x)^2 for x > 0).
+
+Verification tolerances
+-----------------------
+
+A top-level test compares a job's results with the reference model of this specification run in
+float64. Exact agreement is required for the status code and reason, the tag, the completion
+order, and the write footprint. The invariants are checked exactly on every job: the power of
+the emitted V (from its block-floating values) is at most P (1 + 2^-8), and no reported WSR falls
+below its predecessor by more than 10^-3 relative. With the constraint active (final mu > 0) the
+emitted power is at least 0.97 P.
+
+The following may differ from the model within these bounds, because the block rounds at every
+step and the search may choose a neighbouring quarter near a crossing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - tolerance
+   * - WSR_j
+     - 1% relative
+   * - n and the bits NONMONOTONE, CONVERGED
+     - exact, unless the model's guard or convergence margin is within 1% of WSR
+   * - mu
+     - 5% relative, or both zero
+   * - emitted V
+     - ||V - V_model||_F <= 0.05 ||V_model||_F
+   * - NUMERIC, MU0_INFEASIBLE, SEARCH_FAIL
+     - exact for the directed cases that target them, free otherwise
+
+Latency
+-------
+
+The latency of a job is counted from the cycle the sequencer takes its descriptor from the queue
+to the write response of its last write. The target for the large build at M = 64, K = 16,
+N_k = 4, d_k = 1, I = 4, R = 6, with no AXI backpressure, is 32,000 cycles.

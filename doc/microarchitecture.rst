@@ -1,0 +1,301 @@
+Uster-WMMSE microarchitecture
+=============================
+
+The block is built from seven units around a shared memory. ``ust_ctl`` runs jobs as a sequence
+of phases and grants each phase its memory regions. ``ust_dma`` moves descriptors, channels,
+precoders and records over AXI. ``ust_mem`` holds the large matrices, banked so the lane array
+reads a full slice per cycle. ``ust_mac`` is the lane array and runs every matrix product.
+``ust_user`` turns the rows of HV into the per-user factors and the sum-rate. ``ust_pwr`` searches
+the multiplier and drives ``ust_chol``, which solves the regularized systems.
+
+::
+
+  AXI4-Lite --> ust_ctl --(context, commands, done)--> every unit
+                   |
+                   +--> ust_dma <==> AXI4 master
+                           | H and V rows, V columns, descriptor, record
+                           v
+  ust_user <--HV rows-- ust_mem <==operand and result ports==> ust_mac (lanes)
+     | T, D, WSR                                                   ^  ^
+     +------------------------------- T scalars ------------------+  |
+                                        ust_pwr --probes--> ust_chol -+ X scalars
+
+Conventions
+-----------
+
+Every module is Verilog-2005. Modules whose widths depend on the build include
+``ust_build.vh`` (from ``rtl/build/large`` or ``rtl/build/small``, chosen by the file list),
+``ust_fmt.vh``, ``ust_ops.vh`` and ``ust_regs.vh`` as needed, and declare their ports in the
+non-ANSI style after the includes. Generic wrappers take parameters. Output ports are named
+after the unit that drives them (``mac_done``, ``ctl_mac_start``), and pipeline registers carry
+a stage suffix (``_s1``, ``_s2``). ``rst_n`` inside the block is the synchronized reset and resets
+all control state asynchronously. Datapath registers are not reset.
+
+A start input is a one-cycle pulse accepted only while the unit is idle. A done output is a
+one-cycle pulse, and the result outputs that go with it hold their value until the next start.
+
+A complex value is ``{imag, real}``, each part in the wide format, 64 bits in all. Lane ``j`` of a
+vector bus occupies bits ``[64 j + 63 : 64 j]``.
+
+Job context
+-----------
+
+``ust_ctl`` drives these outputs from the validated descriptor. They are stable from the first
+command of a job to its completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``ctl_job_m``, ``ctl_job_k``, ``ctl_job_l``, ``ctl_job_n``
+     - UST_DIM_W each
+     - M, K, L, N
+   * - ``ctl_job_p``, ``ctl_job_thr``
+     - 32 each
+     - P and the convergence threshold, wide
+   * - ``ctl_job_iters``, ``ctl_job_rounds``
+     - 4 each
+     - I and R
+   * - ``ctl_user_nrx``
+     - 3 K_max
+     - N_k at ``[3k+2:3k]``
+   * - ``ctl_user_nstr``
+     - 2 K_max
+     - d_k at ``[2k+1:2k]``
+   * - ``ctl_user_row0``, ``ctl_user_layer0``
+     - UST_DIM_W K_max each
+     - first row and first layer of user k
+   * - ``ctl_user_alpha``, ``ctl_user_sigma2``
+     - 32 K_max each
+     - alpha_k and sigma_k^2, wide
+   * - ``ctl_layer_user``
+     - UST_USER_W L_max
+     - user of layer l
+   * - ``ctl_row_user``
+     - UST_USER_W N_max
+     - user of row r
+   * - ``ctl_phase``
+     - 4
+     - current phase, ``UST_PH_*``
+
+Memory ports
+------------
+
+``ust_mem`` has one port per client, all of the same form. The prefix ``X`` below stands for the
+port name: ``dma_mem``, ``mac_mema``, ``mac_mems``, ``mac_memw``, ``user_mem`` and ``chol_mem``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``X_req``
+     - 1
+     - request this cycle
+   * - ``X_we``
+     - 1
+     - write (only on ``dma_mem`` and ``mac_memw``)
+   * - ``X_region``
+     - 3
+     - ``UST_RGN_H``, ``_V``, ``_G``, ``_GRAM`` or ``_HVS``
+   * - ``X_buf``
+     - 1
+     - buffer of H or V
+   * - ``X_col``
+     - 1
+     - 0 for a slice of a row, 1 for a slice of a column
+   * - ``X_major``
+     - UST_IDX_W
+     - the row (row slice) or the column (column slice)
+   * - ``X_minor``
+     - UST_IDX_W
+     - the first element of the slice, any value
+   * - ``X_mask``
+     - UST_LANES
+     - lanes written
+   * - ``X_wdata``
+     - 64 UST_LANES
+     - lane j is element ``minor + j``
+   * - ``mem_X_rdata``
+     - 64 UST_LANES
+     - lane j is element ``minor + j``, valid UST_RD_LAT cycles after the request
+
+A read returns fp24 regions widened exactly. A write to an fp24 region rounds to nearest even.
+Lanes past the end of a region return unspecified data. A write is seen by every read requested
+in a later cycle. Each region is owned by one client per phase, so requests never meet in one
+region, except that ``ust_dma`` loads the H buffer that the compute does not use. Regions over
+4,096 bits sit in SRAM macros behind ``ust_ram_1p`` (H) and the rest in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - shape
+     - format
+     - clients
+   * - H, two buffers
+     - N_max x M_max
+     - fp24
+     - dma write; mema row read (G, MF); mems column read (HV)
+   * - V, two buffers
+     - M_max x L_max
+     - fp24
+     - dma write and column read; mema row read (HV) and column read (SCALE); memw column write
+   * - G
+     - L_max x M_max
+     - fp24
+     - memw row write; mema row read (VX) and column read (GRAM); mems column read (GRAM)
+   * - GRAM
+     - L_max x L_max
+     - wide
+     - memw row write; chol row read
+   * - HVS
+     - N_max x L_max
+     - wide
+     - memw row write; user row read
+
+``ust_mem`` also tracks, for each V buffer and column, the largest biased exponent written to it
+(``mem_vexp``, 8 bits per column, buffer 0 in the low half). ``ctl_mem_vexp_clear`` with
+``ctl_mem_vexp_buf`` clears one buffer's trackers, and ``ust_ctl`` does so before every op that
+rewrites a V buffer.
+
+Lane array
+----------
+
+``ust_mac`` runs one op at a time, started by ``ctl_mac_start`` with ``ctl_mac_op``,
+``ctl_mac_hbuf``, ``ctl_mac_vbuf`` and ``ctl_mac_scale``. ``mac_done`` pulses after the op's last
+write has been issued. ``mac_pv`` is the power of the V written by MF, VX and SCALE.
+``mac_hv_rows`` counts the HV rows fully written to HVS since the HV op started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - result
+     - scalar operand
+     - vector operand
+   * - HV
+     - HVS[n, l] = sum over m of H[n, m] V[m, l]
+     - H column slice (mems)
+     - V row m (mema)
+   * - G
+     - G[l, m] = sum over q < N_k of T[l, q] H[row0_k + q, m], k = user of l
+     - T (``user_t_data``)
+     - H row slice (mema)
+   * - GRAM
+     - B[i, j] = sum over m of G[i, m] conj(G[j, m])
+     - G column slice (mems)
+     - G column m, conjugated (mema)
+   * - VX
+     - V[m, l] = sum over j < L of conj(G[j, m]) X[j, l]
+     - X (``chol_x_data``)
+     - G row slice, conjugated (mema)
+   * - MF
+     - V[m, l] = conj(H[row0_k + q, m]), layer l is stream q of user k
+     - none
+     - H row slice (mema)
+   * - SCALE
+     - V[m, l] = s V[m, l], s = ``ctl_mac_scale``
+     - s
+     - V column slice (mema)
+
+Every dot product starts from +0 and adds its products in ascending order of the summation index,
+one complex rounded product and one complex rounded add a term, so unit tests can predict the
+result bit for bit. Products span only m < M, n < N and l < L of the job.
+
+The scalar ports ``mac_t_req``, ``mac_t_layer``, ``mac_t_col`` (to ``ust_user``) and ``mac_x_req``,
+``mac_x_row``, ``mac_x_col`` (to ``ust_chol``) return ``user_t_data`` and ``chol_x_data`` UST_RD_LAT
+cycles after the request.
+
+User unit
+---------
+
+``ctl_user_start`` with ``ctl_user_iter`` (1 to 8) is pulsed when the HV op of the iteration
+starts. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows, reading them through
+``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*`` and ``chol_d_*`` reads,
+and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``, ``user_converged`` and
+``user_numeric``. The guard and convergence flags are zero in iteration 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - read port
+     - request
+     - data, UST_RD_LAT cycles later
+   * - T
+     - ``mac_t_req``, ``mac_t_layer`` (l), ``mac_t_col`` (q)
+     - ``user_t_data``: T[l, q], the entry of layer l on row row0_k + q, zero for q >= N_k
+   * - D
+     - ``chol_d_req``, ``chol_d_row`` (l)
+     - ``user_d_data``, 128 bits: D[l, layer0_k] in the low half and D[l, layer0_k + 1] in the
+       high half, zero where D has no entry
+
+Solver and search
+-----------------
+
+``ust_pwr`` starts a probe with ``pwr_chol_start``, ``pwr_chol_slot`` and ``pwr_chol_mu``.
+``ust_chol`` loads A = B + mu I from GRAM and D through ``chol_d_*``, factors, solves and
+pulses ``chol_done`` with these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``chol_ready``
+     - 1
+     - a probe start is accepted this cycle
+   * - ``chol_done_slot``
+     - 2
+     - slot of the probe that finished
+   * - ``chol_ynorm``, ``chol_xnorm``
+     - 32 each
+     - ||Y||_F^2 and ||X||_F^2
+   * - ``chol_infeasible``
+     - 1
+     - a pivot failed its relative test or a norm saturated
+   * - ``chol_pivot_fail``
+     - 1
+     - a pivot failed its relative test
+   * - ``chol_min_diag``
+     - 32
+     - smallest diagonal element of B over rows 0 to the first failing row
+   * - ``chol_trace``, ``chol_max_diag``, ``chol_dnorm``
+     - 32 each
+     - tr(B), the largest diagonal element of B, ||D||_F^2
+
+``pwr_x_slot`` names the slot whose X the VX op reads. ``ctl_pwr_start`` runs the search and
+``pwr_done`` returns ``pwr_mu``, ``pwr_mu0_infeasible`` and ``pwr_search_fail``.
+``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes ``mac_pv`` and pulses
+``pwr_scale_done`` with ``pwr_scale_run`` and ``pwr_scale`` = sqrt(P / p). A pass runs when p is
+positive and either the force input is set or p > P.
+
+DMA
+---
+
+``ctl_dma_start`` with ``ctl_dma_cmd``, ``ctl_dma_addr``, ``ctl_dma_buf`` and ``ctl_dma_record``
+runs one command. ``dma_done`` pulses at its end with ``dma_err`` set if any response was an
+error. A DESC command streams the 80 descriptor words as ``dma_desc_valid``, ``dma_desc_word`` and
+``dma_desc_data``. LOAD_H and LOAD_V convert the block-floating elements to fp24 and write them
+through ``dma_mem``. STORE_V reads V columns through ``dma_mem``, takes the column exponents from
+``mem_vexp`` and writes the layout of the interface specification. RECORD writes the 16 words of
+``ctl_dma_record``.
+
+Job sequence
+------------
+
+``ust_ctl`` runs each job through these phases. An error ends the job as the interface
+specification says.
+
+1. DESC, then validation. A rejected job goes to RECORD (or straight to retirement).
+2. LOAD_H into the H buffer. For a warm start, LOAD_V into V buffer 0.
+3. START. Matched filter: MF into buffer 0. Warm start: SCALE with s = 1 to measure the power.
+   Then the scale check (force for the matched filter) and SCALE if it asks for one.
+4. For i = 1 to I: HV with ``ust_user`` in parallel, then the guard and convergence tests, then
+   G, GRAM, the search, VX into the other V buffer, the scale check (force when mu > 0) and
+   SCALE if it asks for one.
+5. STORE_V of the emitted buffer, RECORD, and after the last write response the completion.

@@ -1,0 +1,3 @@
+-F ../rtl/ust_large.f
+-F ../rtl/ram/sim/sim.f
+-F checkers/checkers.f
