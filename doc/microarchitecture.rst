@@ -299,3 +299,58 @@ specification says.
    G, GRAM, the search, VX into the other V buffer, the scale check (force when mu > 0) and
    SCALE if it asks for one.
 5. STORE_V of the emitted buffer, RECORD, and after the last write response the completion.
+
+Arithmetic library
+------------------
+
+The units build their datapaths from these modules in ``rtl/lib``. The pipelined ones have no
+enable and no reset, and their latency is fixed. The rules of the interface specification's
+number formats hold for every one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - ports
+     - function
+     - latency
+   * - ``ust_fp_add``
+     - ``clk``, ``a`` [31:0], ``b`` [31:0], ``y`` [31:0]
+     - wide a + b
+     - UST_ADD_LAT
+   * - ``ust_fp_mul``
+     - ``clk``, ``a``, ``b``, ``y``
+     - wide a b, 24 x 24 mantissa product
+     - UST_MUL_LAT
+   * - ``ust_cadd``
+     - ``clk``, ``a`` [63:0], ``b`` [63:0], ``y`` [63:0]
+     - complex a + b
+     - UST_ADD_LAT
+   * - ``ust_cmul``
+     - ``clk``, ``a`` [63:0], ``b`` [63:0], ``conj_b``, ``y`` [63:0]
+     - complex a b, or a conj(b) when ``conj_b`` is set with the operands
+     - UST_CMUL_LAT
+   * - ``ust_fp_rsqrt``
+     - ``clk``, ``a``, ``y``
+     - 1/sqrt(a) within 2 ulp
+     - UST_RSQRT_LAT
+   * - ``ust_fp_log2``
+     - ``clk``, ``a``, ``y``
+     - log2(a) within 2^-20 plus one ulp
+     - UST_LOG2_LAT
+   * - ``ust_fp_narrow``
+     - ``a`` [31:0], ``y`` [23:0]
+     - wide to fp24, nearest even
+     - 0
+   * - ``ust_fp_widen``
+     - ``a`` [23:0], ``y`` [31:0]
+     - fp24 to wide, exact
+     - 0
+   * - ``ust_bf_to_fp``
+     - ``mant`` [15:0], ``exp`` [7:0], ``y`` [23:0]
+     - mant x 2^(exp - 15) to fp24
+     - 0
+   * - ``ust_fp_to_bf``
+     - ``a`` [31:0], ``exp`` [7:0], ``mant`` [15:0]
+     - nearest even of a x 2^(15 - exp), saturated to 16 bits
+     - 0
