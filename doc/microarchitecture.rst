@@ -354,3 +354,28 @@ number formats hold for every one of them.
      - ``a`` [31:0], ``exp`` [7:0], ``mant`` [15:0]
      - nearest even of a x 2^(15 - exp), saturated to 16 bits
      - 0
+
+Wrappers
+--------
+
+RAMs and the reset synchronizer sit behind these wrappers in ``rtl/ram``. A RAM wrapper maps an
+array over 4,096 bits to an ASAP7 macro (``fakeram7_*`` one-port, ``fakeregfile_*`` 1R1W) and a
+smaller one to flops. Read data is registered, one cycle after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - ports
+   * - ``ust_ram_1p``
+     - ``DEPTH``, ``WIDTH``
+     - ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
+   * - ``ust_ram_1r1w``
+     - ``DEPTH``, ``WIDTH``
+     - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``
+   * - ``ust_sync_rst``
+     - 
+     - ``clk``, ``rst_in_n``, ``rst_out_n``: asserted asynchronously, released after two edges
+
+A read of ``ust_ram_1r1w`` in the cycle of a write to the same address returns the old data.
