@@ -1,18 +1,39 @@
 PYTHON ?= python3
 ROOT := $(CURDIR)
+BUILDS := large small
 
 include tools/sim.mk
+include tools/elab.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/top/top.mk)
 
-.PHONY: all test lint elab clean
+.PHONY: all check lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-all: lint test elab
+all: check
+
+check: lint test elab
+
+# lint on each shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module ust_top rtl/lint.vlt \
+	  -F rtl/ust_$*.f -F rtl/ram/sim/sim.f
+	slang --quiet --top ust_top -F rtl/ust_$*.f -F rtl/ram/sim/sim.f
+	@echo "lint: ust_$* passed"
+
+# whole design through the synthesis reader
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call check_team_tools)
+	$(call gate_elab,$(ROOT)/build/elab-$*,ust_top,$(ROOT)/rtl/ust_$*.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
+	$(PYTHON) dv/check_results.py $(wildcard build/*/results.xml build/*/*/results.xml)
 
 clean:
 	rm -rf build

@@ -1,0 +1,134 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through it: ordinary jobs,
+limits, errors and resets in mid-operation, and the cycle budget recomputed. A second reading of
+the plan added three cases on the search bounds and the weight factor. Each row below gives the
+failing case, its severity, the fix now in the specification (or why there is none), and the test
+or run that covers it. A test named as planned does not exist yet, and the row is open until it
+runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - K = 16, N_k = 4, d_k = 1, M = 64, P = 1, sigma^2 = 3.2 (-5 dB), 40 dB user spread, I = 8,
+       R = 6. A weak user is being switched off, lambda_min(B) is about 1e-20 lambda_max, and at
+       mu = 1.8e-18 the two terms of p(mu) agree to 5e-9. The sign of p is noise, the probe reads
+       feasible, and V leaves the update at 6.7e13 P.
+     - high
+     - A probe with ||Y||^2 > 2^16 P is infeasible, and V is scaled to P whenever mu > 0.
+     - planned top-level test of this job checking the power of every emitted V and the WSR
+       sequence; ust_pwr unit test of the ||Y||^2 rule
+   * - 2
+     - The same shape with P = 1024 and sigma^2 = 3.2 P. The smallest pivot is 1.3e-37,
+       ||X_0||^2 saturates, the tangent bound lands above the root and every probe reads
+       feasible, so power ends at 0.54 P.
+     - high
+     - Saturation of a norm or of p makes the probe infeasible, and the fallback lower bound is
+       used.
+     - planned top-level test of this job; ust_pwr unit test with a saturated ||X_0||^2
+   * - 3
+     - A mixed job (one user with N = 1, d = 1 beside two with N = 2, d = 2), M = 8,
+       sigma^2 = P, 40 dB spread, R = 6. The bracket spans up to 128 octaves, power ends as low
+       as 0.9585 P and the WSR falls up to 2.3% between iterations.
+     - high
+     - The scale pass carries V to P whenever mu > 0. The bracket width is stated correctly
+       (about 0.75% of mu for 30 octaves after 6 rounds).
+     - planned top-level test of this job; the power and WSR invariants on every job of every
+       top-level test
+   * - 4
+     - Two users with identical channels. At mu = 0 the second pivot is rounding noise, and the
+       search can settle where the pivot is near zero, emitting a V that is mostly rounding
+       error.
+     - high
+     - A pivot at or below 2^-14 of its row's starting diagonal is a failure. The lower bound
+       after a failure is taken from the small diagonals (row 13 below).
+     - planned top-level identical-channels test against the model; ust_chol unit test of
+       near-singular systems
+   * - 5
+     - The solver storage is 1R1W per slot, but a row update read both its target row and the
+       pivot row, so two operations a cycle needed four reads and a round took about 591 cycles.
+     - high
+     - Each probe's pivot row is held in a register at the pivot unit, and the two operations of
+       a cycle come from different probes.
+     - ust_chol keeps the pivot row in a register; the two-probe issue and the cycles per round
+       are planned with the interleaved search
+   * - 6
+     - WSR_1 = 10.0, WSR_2 = 9.9, threshold 2^-7. The convergence test and the guard both fire
+       with different V to emit, and convergence alone would report a 1% fall.
+     - medium
+     - The guard is tested first, and convergence only when the guard passes.
+     - ust_user unit test with falls just outside and inside 2^-10; ust_ctl unit test of the
+       stopping order
+   * - 7
+     - ust_user at one user per 128 cycles leaves a tail of at least 256 cycles after HV, and at
+       M = 32 the array idles half the time.
+     - medium
+     - ust_user must finish one user of 4 rows and 16 layers every 64 cycles.
+     - planned: the latency measurement and an HV utilization measurement at M = 32
+   * - 8
+     - Reset pulsed in mid-burst. If the interconnect were not reset with the block, stale beats
+       and responses would reach the next job.
+     - medium
+     - rst_n is also the ARESETn of both AXI ports, and the tests reset the memory model with the
+       block.
+     - planned top-level tests of reset in mid-burst and during the search, each followed by a
+       register access in the first cycle after reset and a job checked end to end
+   * - 9
+     - A descriptor pushed at a misaligned address, or with a misaligned record address, could
+       not have its record written.
+     - medium
+     - A misaligned push is refused with SLVERR. A misaligned record address retires through
+       the completion FIFO only, with its own reason.
+     - ust_ctl unit tests of refused pushes and of every reject reason followed by a good job
+   * - 10
+     - M = 4, L = 1 in the large build: V is 16 bytes, and a full-strobe beat writes past it.
+     - medium
+     - Write strobes cover exactly the bytes of V and of the record.
+     - ust_dma unit test of the store footprint over M = 4 to M_max and L = 1 to L_max
+   * - 11
+     - The bracket width after six rounds was quoted as under 0.6%, where the pattern is linear
+       in the mantissa within an octave and the true figure is about 0.75%.
+     - low
+     - Figure corrected.
+     - none beyond row 3
+   * - 12
+     - The emitted V_I is never rated by the block, so with I = 1 the only WSR reported is that of
+       the start V.
+     - low
+     - Not adopted. Rating V_I costs one more HV sweep and user pass, about 2,500 cycles, which
+       the latency target cannot carry. The specification says which V each WSR rates.
+     - the accuracy run rates every emitted V in float64 (planned)
+   * - 13
+     - P = alpha = sigma^2 = 1, a far user and a near user in one direction with Gram block
+       [1, 2^10; 2^10, 2^20]. Probe 0 fails on row 1, and 2^-13 of that row's diagonal puts
+       mu_lo at 128, far above the root near 2, so a third user 40 dB down is no longer nulled.
+     - high
+     - After a pivot failure mu_lo is 2^-14 of the smallest diagonal of B among the rows up to
+       and including the failing one.
+     - ust_pwr unit test of the pivot-failure lower bound; planned top-level test of this job
+   * - 14
+     - Two single-antenna users with identical channels, |h|^2 = alpha = sigma^2 = 1, P = 2^20,
+       low-power warm start. mu_lo is clamped down to mu_hi = 7.2e-7, where the second pivot is
+       still below its limit, so every probe is infeasible and the plan gives no outcome.
+     - high
+     - When probe 0 is infeasible mu_hi is raised to at least 2^-13 of the largest diagonal of
+       B, where every pivot passes. If the final probe is still infeasible the job stops with
+       SEARCH_FAIL and emits the V that entered the iteration.
+     - ust_pwr unit tests of the raised bound and of SEARCH_FAIL; planned top-level test of this
+       job
+   * - 15
+     - A user with N_k = d_k = 2 and two equal channel rows at 54 dB SNR. W's diagonal rounds to
+       2^24, and the first pivot of C_k cancels to 0 where the true value is 2, corrupting T_k
+       and the rate.
+     - high
+     - The pivot is computed without cancellation as 1 + |c|^2 + ||z_1 - c z_2||^2,
+       c = z_2^H z_1 / W_22.
+     - ust_user unit test of the aligned-rows case
