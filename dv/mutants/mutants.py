@@ -1,0 +1,245 @@
+"""Draw and run one-line RTL mutants.
+
+The mutants are deliberate test bugs. Each is applied to a copy of the tree under build/mutants,
+never to the product, and run against its unit's test, which must fail for the mutant to count
+as caught.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# shares of the 30 across the units
+SHARES = {"lib": 3, "mem": 3, "mac": 4, "chol": 4, "user": 4, "pwr": 4, "ctl": 4, "dma": 4}
+SEED = 20261220
+
+# fixed operator list, tried in this order on the expression part of a line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|req|done|start|busy|count|ptr|level|full|empty|fail|err|phase|iter|"
+    r"round|slot|last|enable|_en\b|_we\b|irq|pop|push|issue|pending|grant|owner|lock|step"
+)
+
+
+def expression_span(text):
+    """Start and end of the part of a line that a mutant may change, or None."""
+    code = text.split("//")[0]
+    stripped = code.strip()
+    if not stripped or stripped.startswith(("`", "localparam", "parameter", "input", "output",
+                                             "wire", "reg", "integer", "module", "end")):
+        return None
+    match = re.search(r"<=|(?<![=!<>])=(?!=)", code)
+    if match:
+        return match.end(), len(code)
+    match = re.search(r"\bif\s*\(", code)
+    if match:
+        return match.end(), len(code)
+    return None
+
+
+def candidate(text):
+    span = expression_span(text)
+    if span is None:
+        return None
+    start, end = span
+    part = text[start:end]
+    for old, new in OPERATORS:
+        if old == "!" and "!=" in part:
+            continue
+        index = part.find(old)
+        if index >= 0:
+            if old == "!" and part[index:index + 2] == "!=":
+                continue
+            return start + index, old, new
+    return None
+
+
+def shuffled(lines, count, tag):
+    """Draw count lines with shuf, seeded so the draw is repeatable."""
+    if not lines or count <= 0:
+        return []
+    source = f"/tmp/mutant-seed-{SEED}-{tag}"
+    with open(source, "wb") as handle:
+        handle.write((f"{SEED}{tag}" * 4096).encode())
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [row for row in result.stdout.splitlines() if row]
+
+
+def unit_files(unit):
+    listing = os.path.join(ROOT, "rtl", unit, f"{unit}.f")
+    names = []
+    with open(listing) as handle:
+        for entry in handle:
+            entry = entry.strip()
+            if entry.endswith(".v"):
+                names.append(os.path.join("rtl", unit, entry))
+    return names
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    units = args.units or list(SHARES)
+    for unit in units:
+        if any(row["unit"] == unit for row in rows):
+            print(f"draw: {unit} already drawn, skipped")
+            continue
+        pools = {"control": [], "data": []}
+        for name in unit_files(unit):
+            with open(os.path.join(ROOT, name)) as handle:
+                for number, text in enumerate(handle, start=1):
+                    if (name, str(number)) in taken or candidate(text) is None:
+                        continue
+                    kind = "control" if CONTROL_WORDS.search(text) else "data"
+                    pools[kind].append(f"{name}:{number}")
+        share = SHARES[unit]
+        control = (share + 1) // 2 if unit not in ("lib",) else share // 2
+        picks = shuffled(pools["control"], control, unit + "c")
+        picks += shuffled(pools["data"], share - len(picks), unit + "d")
+        if len(picks) < share:
+            picks += shuffled([p for p in pools["control"] if p not in picks],
+                              share - len(picks), unit + "x")
+        for pick in picks:
+            name, number = pick.rsplit(":", 1)
+            with open(os.path.join(ROOT, name)) as handle:
+                text = handle.read().splitlines()[int(number) - 1]
+            _, old, new = candidate(text)
+            rows.append({"id": str(next_id), "unit": unit,
+                         "kind": "control" if pick in pools["control"] else "data",
+                         "file": name, "line": number, "old": text.strip(),
+                         "new": mutate(text).strip(), "test": f"test-{unit}"})
+            next_id += 1
+    write_table(rows)
+    print(f"draw: {len(rows)} rows in the table")
+
+
+def mutate(text):
+    index, old, new = candidate(text)
+    return text[:index] + new + text[index + len(old):]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of the tree by "
+                     "dv/mutants/mutants.py, never to the product\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def copy_tree(target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    os.makedirs(target)
+    for entry in ("Makefile", "rtl", "dv", "tools"):
+        source = os.path.join(ROOT, entry)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(target, entry),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, target)
+
+
+def run_one(row, timeout):
+    target = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(target)
+    path = os.path.join(target, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "line-gone"
+    lines[number] = mutate(lines[number])
+    if lines[number].strip() != row["new"]:
+        return "line-gone"
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log = os.path.join(target, "mutant.log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["make", "-C", target, row["test"]], stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    if result.returncode == 0:
+        return "survived"
+    results = [os.path.join(folder, "results.xml")
+               for folder, _, files in os.walk(os.path.join(target, "build"))
+               if "results.xml" in files]
+    return "caught" if results else "no-build"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: the table is empty")
+        return 1
+    with open(CI_UNITS) as handle:
+        units = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+    chosen = [row for row in rows if row["unit"] in units]
+    if args.ids:
+        chosen = [row for row in rows if row["id"] in args.ids]
+    if not chosen:
+        print("mutants: no row belongs to a unit listed for CI")
+        return 1
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), chosen)
+        for row, outcome in outcomes:
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
+            if outcome != "caught":
+                failures += 1
+    print(f"mutants: {len(chosen) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="*")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
