@@ -1,0 +1,2 @@
+ust_ctl_checker.sv
+ust_ctl_bind.sv

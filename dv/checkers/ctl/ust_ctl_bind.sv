@@ -1,0 +1,1 @@
+bind ust_ctl ust_ctl_checker u_ust_ctl_checker (.*);

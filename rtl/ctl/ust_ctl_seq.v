@@ -1,0 +1,661 @@
+module ust_ctl_seq (
+    clk,
+    rst_n,
+    reg_enable,
+    q_empty,
+    q_head,
+    seq_q_pop,
+    comp_full,
+    seq_comp_push,
+    seq_comp_data,
+    seq_busy,
+    seq_check_start,
+    desc_check_done,
+    desc_reason,
+    desc_tag,
+    desc_warm,
+    desc_h_addr,
+    desc_vin_addr,
+    desc_vout_addr,
+    desc_rec_addr,
+    desc_rec_aligned,
+    ctl_job_iters,
+    desc_thr_set,
+    ctl_phase,
+    ctl_dma_start,
+    ctl_dma_cmd,
+    ctl_dma_addr,
+    ctl_dma_buf,
+    ctl_dma_record,
+    dma_done,
+    dma_err,
+    ctl_mem_vexp_clear,
+    ctl_mem_vexp_buf,
+    ctl_mac_start,
+    ctl_mac_op,
+    ctl_mac_hbuf,
+    ctl_mac_vbuf,
+    ctl_mac_scale,
+    mac_done,
+    ctl_user_start,
+    ctl_user_iter,
+    user_done,
+    user_wsr,
+    user_guard_fail,
+    user_converged,
+    user_numeric,
+    ctl_pwr_start,
+    ctl_pwr_scale_start,
+    ctl_pwr_scale_force,
+    pwr_done,
+    pwr_mu,
+    pwr_mu0_infeasible,
+    pwr_search_fail,
+    pwr_scale_done,
+    pwr_scale_run,
+    pwr_scale
+);
+  /* verilator lint_off UNUSEDPARAM */
+  // shared definitions, of which each module uses a few
+  `include "ust_fmt.vh"
+  `include "ust_ops.vh"
+  `include "ust_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ADDR_W = 32;
+  localparam Q_ADDR_W = 26;
+  localparam ALIGN_W = 6;
+  localparam TAG_W = 16;
+  localparam STW_W = 22;
+  localparam COMP_W = TAG_W + STW_W;
+  localparam REC_W = UST_REC_WORDS * 32;
+  localparam REASON_W = 8;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam WSR_SLOTS = 8;
+  localparam WSR_IDX_W = 3;
+
+  localparam STATE_W = 5;
+  localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+  localparam [STATE_W-1:0] ST_DESC = 5'd1;
+  localparam [STATE_W-1:0] ST_CHECK = 5'd2;
+  localparam [STATE_W-1:0] ST_LOAD_H = 5'd3;
+  localparam [STATE_W-1:0] ST_LOAD_V_CLR = 5'd4;
+  localparam [STATE_W-1:0] ST_LOAD_V = 5'd5;
+  localparam [STATE_W-1:0] ST_MF_CLR = 5'd6;
+  localparam [STATE_W-1:0] ST_MF = 5'd7;
+  localparam [STATE_W-1:0] ST_MEAS_CLR = 5'd8;
+  localparam [STATE_W-1:0] ST_MEAS = 5'd9;
+  localparam [STATE_W-1:0] ST_SCHK = 5'd10;
+  localparam [STATE_W-1:0] ST_SCL_CLR = 5'd11;
+  localparam [STATE_W-1:0] ST_SCL = 5'd12;
+  localparam [STATE_W-1:0] ST_HV = 5'd13;
+  localparam [STATE_W-1:0] ST_G = 5'd14;
+  localparam [STATE_W-1:0] ST_GRAM = 5'd15;
+  localparam [STATE_W-1:0] ST_SRCH = 5'd16;
+  localparam [STATE_W-1:0] ST_VX_CLR = 5'd17;
+  localparam [STATE_W-1:0] ST_VX = 5'd18;
+  localparam [STATE_W-1:0] ST_STORE = 5'd19;
+  localparam [STATE_W-1:0] ST_REC = 5'd20;
+  localparam [STATE_W-1:0] ST_RETIRE = 5'd21;
+
+  // every job loads and computes on H buffer 0
+  localparam H_BUF_COMPUTE = 1'b0;
+  localparam V_BUF_START = 1'b0;
+
+  input clk;
+  input rst_n;
+  input reg_enable;
+  input q_empty;
+  input [Q_ADDR_W-1:0] q_head;
+  output seq_q_pop;
+  input comp_full;
+  output seq_comp_push;
+  output [COMP_W-1:0] seq_comp_data;
+  output seq_busy;
+  output seq_check_start;
+  input desc_check_done;
+  input [REASON_W-1:0] desc_reason;
+  input [TAG_W-1:0] desc_tag;
+  input desc_warm;
+  input [ADDR_W-1:0] desc_h_addr;
+  input [ADDR_W-1:0] desc_vin_addr;
+  input [ADDR_W-1:0] desc_vout_addr;
+  input [ADDR_W-1:0] desc_rec_addr;
+  input desc_rec_aligned;
+  input [UST_ITER_W-1:0] ctl_job_iters;
+  input desc_thr_set;
+  output [3:0] ctl_phase;
+  output ctl_dma_start;
+  output [2:0] ctl_dma_cmd;
+  output [ADDR_W-1:0] ctl_dma_addr;
+  output ctl_dma_buf;
+  output [REC_W-1:0] ctl_dma_record;
+  input dma_done;
+  input dma_err;
+  output ctl_mem_vexp_clear;
+  output ctl_mem_vexp_buf;
+  output ctl_mac_start;
+  output [2:0] ctl_mac_op;
+  output ctl_mac_hbuf;
+  output ctl_mac_vbuf;
+  output [UST_WIDE_W-1:0] ctl_mac_scale;
+  input mac_done;
+  output ctl_user_start;
+  output [UST_ITER_W-1:0] ctl_user_iter;
+  input user_done;
+  input [UST_WIDE_W-1:0] user_wsr;
+  input user_guard_fail;
+  input user_converged;
+  input user_numeric;
+  output ctl_pwr_start;
+  output ctl_pwr_scale_start;
+  output ctl_pwr_scale_force;
+  input pwr_done;
+  input [UST_WIDE_W-1:0] pwr_mu;
+  input pwr_mu0_infeasible;
+  input pwr_search_fail;
+  input pwr_scale_done;
+  input pwr_scale_run;
+  input [UST_WIDE_W-1:0] pwr_scale;
+
+  reg [STATE_W-1:0] state;
+
+  // command registers
+  reg dma_start_q;
+  reg [2:0] dma_cmd_q;
+  reg [ADDR_W-1:0] dma_addr_q;
+  reg dma_buf_q;
+  reg vexp_clear_q;
+  reg vexp_buf_q;
+  reg mac_start_q;
+  reg [2:0] mac_op_q;
+  reg mac_vbuf_q;
+  reg [UST_WIDE_W-1:0] mac_scale_q;
+  reg user_start_q;
+  reg [UST_ITER_W-1:0] user_iter_q;
+  reg pwr_start_q;
+  reg pwr_scale_start_q;
+  reg pwr_scale_force_q;
+
+  // job state
+  reg in_start;
+  reg [UST_ITER_W-1:0] iter;
+  reg cur_buf;
+  reg work_buf;
+  reg start_cur;
+  reg start_prev;
+  reg emit_start;
+  reg mac_seen;
+  reg user_seen;
+  reg user_guard_q;
+  reg user_conv_q;
+  reg [3:0] job_code;
+  reg [REASON_W-1:0] job_reason;
+  reg write_err;
+  reg [3:0] wsr_count;
+  reg flag_numeric;
+  reg flag_nonmono;
+  reg flag_converged;
+  reg flag_mu0_infeasible;
+  reg flag_search_fail;
+
+  // job values
+  reg [UST_WIDE_W-1:0] user_wsr_q;
+  reg [UST_WIDE_W-1:0] mu_cur;
+  reg [UST_WIDE_W-1:0] mu_prev;
+  reg [UST_WIDE_W-1:0] mu_new;
+  reg [UST_WIDE_W-1:0] emit_mu;
+  reg [UST_WIDE_W-1:0] wsr[0:WSR_SLOTS-1];
+
+  // events
+  wire job_begin = (state == ST_IDLE) & reg_enable & ~q_empty;
+  wire desc_ok = (state == ST_DESC) & dma_done & ~dma_err;
+  wire hv_eval = (state == ST_HV) & mac_seen & user_seen;
+  wire iter_first = (iter == {{(UST_ITER_W - 1) {1'b0}}, 1'b1});
+  wire iter_last = (iter == ctl_job_iters);
+  wire hv_guard = hv_eval & user_guard_q & ~iter_first;
+  wire hv_conv = hv_eval & ~hv_guard & user_conv_q & ~iter_first & desc_thr_set;
+  wire srch_done = (state == ST_SRCH) & pwr_done;
+  wire srch_fail = srch_done & pwr_search_fail;
+  wire schk_done = (state == ST_SCHK) & pwr_scale_done;
+  wire scale_end = (schk_done & ~pwr_scale_run) | ((state == ST_SCL) & mac_done);
+  wire mu_new_nonzero = |mu_new[EXP_LSB+:UST_EXP_W];
+  wire [WSR_IDX_W-1:0] wsr_slot = iter[WSR_IDX_W-1:0] - 1'b1;
+  wire retire = (state == ST_RETIRE) & ~comp_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      dma_start_q <= 1'b0;
+      dma_cmd_q <= UST_DCMD_DESC;
+      dma_buf_q <= 1'b0;
+      vexp_clear_q <= 1'b0;
+      vexp_buf_q <= 1'b0;
+      mac_start_q <= 1'b0;
+      mac_op_q <= UST_MOP_HV;
+      mac_vbuf_q <= 1'b0;
+      user_start_q <= 1'b0;
+      user_iter_q <= {UST_ITER_W{1'b0}};
+      pwr_start_q <= 1'b0;
+      pwr_scale_start_q <= 1'b0;
+      pwr_scale_force_q <= 1'b0;
+      in_start <= 1'b0;
+      iter <= {UST_ITER_W{1'b0}};
+      cur_buf <= 1'b0;
+      work_buf <= 1'b0;
+      start_cur <= 1'b0;
+      start_prev <= 1'b0;
+      emit_start <= 1'b0;
+      mac_seen <= 1'b0;
+      user_seen <= 1'b0;
+      user_guard_q <= 1'b0;
+      user_conv_q <= 1'b0;
+      job_code <= UST_ST_OK;
+      job_reason <= {REASON_W{1'b0}};
+      write_err <= 1'b0;
+      wsr_count <= 4'd0;
+      flag_numeric <= 1'b0;
+      flag_nonmono <= 1'b0;
+      flag_converged <= 1'b0;
+      flag_mu0_infeasible <= 1'b0;
+      flag_search_fail <= 1'b0;
+    end else begin
+      dma_start_q <= 1'b0;
+      vexp_clear_q <= 1'b0;
+      mac_start_q <= 1'b0;
+      user_start_q <= 1'b0;
+      pwr_start_q <= 1'b0;
+      pwr_scale_start_q <= 1'b0;
+
+      if (user_done) begin
+        user_seen <= 1'b1;
+        user_guard_q <= user_guard_fail;
+        user_conv_q <= user_converged;
+        if (user_numeric) flag_numeric <= 1'b1;
+      end
+      if (mac_done) mac_seen <= 1'b1;
+
+      case (state)
+        ST_IDLE: begin
+          if (job_begin) begin
+            dma_start_q <= 1'b1;
+            dma_cmd_q <= UST_DCMD_DESC;
+            job_code <= UST_ST_OK;
+            job_reason <= {REASON_W{1'b0}};
+            write_err <= 1'b0;
+            wsr_count <= 4'd0;
+            flag_numeric <= 1'b0;
+            flag_nonmono <= 1'b0;
+            flag_converged <= 1'b0;
+            flag_mu0_infeasible <= 1'b0;
+            flag_search_fail <= 1'b0;
+            emit_start <= 1'b0;
+            in_start <= 1'b1;
+            state <= ST_DESC;
+          end
+        end
+
+        // descriptor and validation
+        ST_DESC: begin
+          if (dma_done) begin
+            if (dma_err) begin
+              job_code <= UST_ST_DESC_ERROR;
+              state <= ST_RETIRE;
+            end else begin
+              state <= ST_CHECK;
+            end
+          end
+        end
+
+        ST_CHECK: begin
+          if (desc_check_done) begin
+            if (desc_reason != {REASON_W{1'b0}}) begin
+              job_code   <= UST_ST_REJECTED;
+              job_reason <= desc_reason;
+              if (desc_rec_aligned) begin
+                dma_start_q <= 1'b1;
+                dma_cmd_q <= UST_DCMD_RECORD;
+                state <= ST_REC;
+              end else begin
+                state <= ST_RETIRE;
+              end
+            end else begin
+              dma_start_q <= 1'b1;
+              dma_cmd_q <= UST_DCMD_LOAD_H;
+              dma_buf_q <= H_BUF_COMPUTE;
+              state <= ST_LOAD_H;
+            end
+          end
+        end
+
+        // loads
+        ST_LOAD_H: begin
+          if (dma_done) begin
+            if (dma_err) begin
+              job_code <= UST_ST_READ_ERROR;
+              dma_start_q <= 1'b1;
+              dma_cmd_q <= UST_DCMD_RECORD;
+              state <= ST_REC;
+            end else begin
+              vexp_clear_q <= 1'b1;
+              vexp_buf_q <= V_BUF_START;
+              work_buf <= V_BUF_START;
+              state <= desc_warm ? ST_LOAD_V_CLR : ST_MF_CLR;
+            end
+          end
+        end
+
+        ST_LOAD_V_CLR: begin
+          dma_start_q <= 1'b1;
+          dma_cmd_q <= UST_DCMD_LOAD_V;
+          dma_buf_q <= V_BUF_START;
+          state <= ST_LOAD_V;
+        end
+
+        ST_LOAD_V: begin
+          if (dma_done) begin
+            if (dma_err) begin
+              job_code <= UST_ST_READ_ERROR;
+              dma_start_q <= 1'b1;
+              dma_cmd_q <= UST_DCMD_RECORD;
+              state <= ST_REC;
+            end else begin
+              vexp_clear_q <= 1'b1;
+              vexp_buf_q <= V_BUF_START;
+              state <= ST_MEAS_CLR;
+            end
+          end
+        end
+
+        // start precoder
+        ST_MF_CLR: begin
+          mac_start_q <= 1'b1;
+          mac_op_q <= UST_MOP_MF;
+          mac_vbuf_q <= V_BUF_START;
+          state <= ST_MF;
+        end
+
+        ST_MF: begin
+          if (mac_done) begin
+            pwr_scale_start_q <= 1'b1;
+            pwr_scale_force_q <= 1'b1;
+            state <= ST_SCHK;
+          end
+        end
+
+        ST_MEAS_CLR: begin
+          mac_start_q <= 1'b1;
+          mac_op_q <= UST_MOP_SCALE;
+          mac_vbuf_q <= V_BUF_START;
+          state <= ST_MEAS;
+        end
+
+        ST_MEAS: begin
+          if (mac_done) begin
+            pwr_scale_start_q <= 1'b1;
+            pwr_scale_force_q <= 1'b0;
+            state <= ST_SCHK;
+          end
+        end
+
+        // scale check and pass
+        ST_SCHK: begin
+          if (pwr_scale_done && pwr_scale_run) begin
+            vexp_clear_q <= 1'b1;
+            vexp_buf_q <= work_buf;
+            state <= ST_SCL_CLR;
+          end
+        end
+
+        ST_SCL_CLR: begin
+          mac_start_q <= 1'b1;
+          mac_op_q <= UST_MOP_SCALE;
+          mac_vbuf_q <= work_buf;
+          state <= ST_SCL;
+        end
+
+        // the pass ends through scale_end below
+        ST_SCL: begin
+        end
+
+        // iterations
+        ST_HV: begin
+          if (hv_eval) begin
+            if (hv_guard) begin
+              flag_nonmono <= 1'b1;
+              wsr_count <= iter - 1'b1;
+              emit_start <= start_prev;
+              dma_start_q <= 1'b1;
+              dma_cmd_q <= UST_DCMD_STORE_V;
+              dma_buf_q <= ~cur_buf;
+              state <= ST_STORE;
+            end else if (hv_conv) begin
+              flag_converged <= 1'b1;
+              wsr_count <= iter;
+              emit_start <= start_cur;
+              dma_start_q <= 1'b1;
+              dma_cmd_q <= UST_DCMD_STORE_V;
+              dma_buf_q <= cur_buf;
+              state <= ST_STORE;
+            end else begin
+              wsr_count <= iter;
+              mac_start_q <= 1'b1;
+              mac_op_q <= UST_MOP_G;
+              state <= ST_G;
+            end
+          end
+        end
+
+        ST_G: begin
+          if (mac_done) begin
+            mac_start_q <= 1'b1;
+            mac_op_q <= UST_MOP_GRAM;
+            state <= ST_GRAM;
+          end
+        end
+
+        ST_GRAM: begin
+          if (mac_done) begin
+            pwr_start_q <= 1'b1;
+            state <= ST_SRCH;
+          end
+        end
+
+        ST_SRCH: begin
+          if (pwr_done) begin
+            if (pwr_mu0_infeasible) flag_mu0_infeasible <= 1'b1;
+            if (pwr_search_fail) begin
+              flag_search_fail <= 1'b1;
+              emit_start <= start_cur;
+              dma_start_q <= 1'b1;
+              dma_cmd_q <= UST_DCMD_STORE_V;
+              dma_buf_q <= cur_buf;
+              state <= ST_STORE;
+            end else begin
+              vexp_clear_q <= 1'b1;
+              vexp_buf_q <= ~cur_buf;
+              work_buf <= ~cur_buf;
+              state <= ST_VX_CLR;
+            end
+          end
+        end
+
+        ST_VX_CLR: begin
+          mac_start_q <= 1'b1;
+          mac_op_q <= UST_MOP_VX;
+          mac_vbuf_q <= work_buf;
+          state <= ST_VX;
+        end
+
+        ST_VX: begin
+          if (mac_done) begin
+            pwr_scale_start_q <= 1'b1;
+            pwr_scale_force_q <= mu_new_nonzero;
+            state <= ST_SCHK;
+          end
+        end
+
+        // write-back and retirement
+        ST_STORE: begin
+          if (dma_done) begin
+            if (dma_err) write_err <= 1'b1;
+            dma_start_q <= 1'b1;
+            dma_cmd_q <= UST_DCMD_RECORD;
+            state <= ST_REC;
+          end
+        end
+
+        ST_REC: begin
+          if (dma_done) begin
+            if (dma_err) write_err <= 1'b1;
+            state <= ST_RETIRE;
+          end
+        end
+
+        ST_RETIRE: begin
+          if (retire) state <= ST_IDLE;
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+
+      // end of a scale check, with or without a pass
+      if (scale_end) begin
+        in_start <= 1'b0;
+        cur_buf <= work_buf;
+        start_cur <= in_start;
+        start_prev <= start_cur;
+        if (in_start || !iter_last) begin
+          iter <= in_start ? {{(UST_ITER_W - 1) {1'b0}}, 1'b1} : iter + 1'b1;
+          user_iter_q <= in_start ? {{(UST_ITER_W - 1) {1'b0}}, 1'b1} : iter + 1'b1;
+          mac_start_q <= 1'b1;
+          mac_op_q <= UST_MOP_HV;
+          mac_vbuf_q <= work_buf;
+          user_start_q <= 1'b1;
+          mac_seen <= 1'b0;
+          user_seen <= 1'b0;
+          state <= ST_HV;
+        end else begin
+          emit_start <= 1'b0;
+          dma_start_q <= 1'b1;
+          dma_cmd_q <= UST_DCMD_STORE_V;
+          dma_buf_q <= work_buf;
+          state <= ST_STORE;
+        end
+      end
+    end
+  end
+
+  // job values and command payloads
+  integer w;
+  always @(posedge clk) begin
+    if (job_begin) begin
+      for (w = 0; w < WSR_SLOTS; w = w + 1) wsr[w] <= UST_WIDE_ZERO;
+      emit_mu <= UST_WIDE_ZERO;
+      dma_addr_q <= {q_head, {ALIGN_W{1'b0}}};
+    end
+    if (user_done) user_wsr_q <= user_wsr;
+    if (hv_eval && !hv_guard) wsr[wsr_slot] <= user_wsr_q;
+    if (hv_guard) emit_mu <= mu_prev;
+    if (hv_conv || srch_fail) emit_mu <= mu_cur;
+    if (srch_done) mu_new <= pwr_mu;
+
+    if ((state == ST_CHECK) && desc_check_done)
+      dma_addr_q <= (desc_reason != {REASON_W{1'b0}}) ? desc_rec_addr : desc_h_addr;
+    if ((state == ST_LOAD_H) && dma_done) dma_addr_q <= dma_err ? desc_rec_addr : desc_vin_addr;
+    if ((state == ST_LOAD_V) && dma_done) dma_addr_q <= desc_rec_addr;
+    if (hv_guard || hv_conv || srch_fail) dma_addr_q <= desc_vout_addr;
+    if ((state == ST_STORE) && dma_done) dma_addr_q <= desc_rec_addr;
+
+    if (state == ST_MEAS_CLR) mac_scale_q <= UST_WIDE_ONE;
+    if (schk_done && pwr_scale_run) mac_scale_q <= pwr_scale;
+
+    if (scale_end) begin
+      mu_prev <= mu_cur;
+      mu_cur  <= in_start ? UST_WIDE_ZERO : mu_new;
+      if (!in_start && iter_last) begin
+        emit_mu <= mu_new;
+        dma_addr_q <= desc_vout_addr;
+      end
+    end
+  end
+
+  // status word and record
+  wire [3:0] status_code = write_err ? UST_ST_WRITE_ERROR : job_code;
+  wire [REASON_W-1:0] status_reason = write_err ? {REASON_W{1'b0}} : job_reason;
+  wire [31:0] status_word = {
+    10'd0,
+    flag_search_fail,
+    emit_start,
+    flag_mu0_infeasible,
+    flag_converged,
+    flag_nonmono,
+    flag_numeric,
+    status_reason,
+    4'd0,
+    status_code
+  };
+  wire [TAG_W-1:0] comp_tag = (job_code == UST_ST_DESC_ERROR) ? {TAG_W{1'b0}} : desc_tag;
+
+  assign ctl_dma_record = {
+    128'd0,
+    wsr[7],
+    wsr[6],
+    wsr[5],
+    wsr[4],
+    wsr[3],
+    wsr[2],
+    wsr[1],
+    wsr[0],
+    28'd0,
+    wsr_count,
+    emit_start ? UST_WIDE_ZERO : emit_mu,
+    16'd0,
+    desc_tag,
+    status_word
+  };
+
+  assign seq_q_pop = job_begin;
+  assign seq_comp_push = retire;
+  assign seq_comp_data = {comp_tag, status_word[STW_W-1:0]};
+  assign seq_busy = (state != ST_IDLE);
+  assign seq_check_start = desc_ok;
+
+  assign ctl_dma_start = dma_start_q;
+  assign ctl_dma_cmd = dma_cmd_q;
+  assign ctl_dma_addr = dma_addr_q;
+  assign ctl_dma_buf = dma_buf_q;
+  assign ctl_mem_vexp_clear = vexp_clear_q;
+  assign ctl_mem_vexp_buf = vexp_buf_q;
+  assign ctl_mac_start = mac_start_q;
+  assign ctl_mac_op = mac_op_q;
+  assign ctl_mac_hbuf = H_BUF_COMPUTE;
+  assign ctl_mac_vbuf = mac_vbuf_q;
+  assign ctl_mac_scale = mac_scale_q;
+  assign ctl_user_start = user_start_q;
+  assign ctl_user_iter = user_iter_q;
+  assign ctl_pwr_start = pwr_start_q;
+  assign ctl_pwr_scale_start = pwr_scale_start_q;
+  assign ctl_pwr_scale_force = pwr_scale_force_q;
+
+  // phase of the state
+  reg [3:0] phase;
+  always @(*) begin
+    case (state)
+      ST_DESC, ST_CHECK: phase = UST_PH_DESC;
+      ST_LOAD_H, ST_LOAD_V_CLR, ST_LOAD_V: phase = UST_PH_LOAD;
+      ST_MF_CLR, ST_MF, ST_MEAS_CLR, ST_MEAS: phase = UST_PH_START;
+      ST_SCHK, ST_SCL_CLR, ST_SCL: phase = in_start ? UST_PH_START : UST_PH_SCALE;
+      ST_HV: phase = UST_PH_HV;
+      ST_G: phase = UST_PH_G;
+      ST_GRAM: phase = UST_PH_GRAM;
+      ST_SRCH: phase = UST_PH_SEARCH;
+      ST_VX_CLR, ST_VX: phase = UST_PH_VX;
+      ST_STORE: phase = UST_PH_STORE;
+      ST_REC: phase = UST_PH_RECORD;
+      default: phase = UST_PH_IDLE;
+    endcase
+  end
+  assign ctl_phase = phase;
+
+endmodule
