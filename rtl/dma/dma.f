@@ -1,0 +1,2 @@
+ust_dma_burst.v
+ust_dma.v

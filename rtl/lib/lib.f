@@ -1,0 +1,8 @@
+ust_fp_add.v
+ust_fp_mul.v
+ust_cadd.v
+ust_cmul.v
+ust_fp_narrow.v
+ust_fp_widen.v
+ust_bf_to_fp.v
+ust_fp_to_bf.v

@@ -1,0 +1,3 @@
+ust_user_prog.v
+ust_user_lane.v
+ust_user.v

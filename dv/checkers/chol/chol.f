@@ -1,0 +1,1 @@
+ust_chol_checker.sv

@@ -1,0 +1,2 @@
+ust_dma_checker.sv
+ust_dma_bind.sv

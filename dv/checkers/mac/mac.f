@@ -1,0 +1,2 @@
+ust_mac_checker.sv
+ust_mac_bind.sv

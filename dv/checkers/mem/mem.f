@@ -1,0 +1,2 @@
+ust_mem_checker.sv
+ust_mem_bind.sv

@@ -1,0 +1,2 @@
+ust_pwr_chk.sv
+ust_pwr_bind.sv

@@ -1,0 +1,3 @@
+ust_user_chk.sv
+ust_user_lane_chk.sv
+ust_user_bind.sv
