@@ -1,0 +1,1 @@
+bind ust_mem ust_mem_checker u_ust_mem_checker (.*);
