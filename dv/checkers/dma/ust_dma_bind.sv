@@ -1,0 +1,1 @@
+bind ust_dma ust_dma_checker u_ust_dma_checker (.*);
