@@ -4,4 +4,7 @@ ust_chol_pivot.v
 ust_chol_scale.v
 ust_chol_rowop.v
 ust_chol_slots.v
+ust_chol_load.v
+ust_chol_fetch.v
+ust_chol_board.v
 ust_chol.v

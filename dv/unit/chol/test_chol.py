@@ -1,0 +1,573 @@
+import collections
+import random
+
+import cocotb
+import numpy as np
+import scipy.linalg
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+CLOCK_NS = 2.5
+RD_LAT = 2
+WATCHDOG_CYCLES = 4000
+UNIT = 2.0**-24
+PIVOT_REL = 2.0**-14
+
+WIDE_SAT = 0x7F80_0000
+
+
+# wide format: float32 bits, nearest even from float64, no denormals, overflow saturates
+def to_wide(x):
+    with np.errstate(over="ignore"):
+        bits = int(np.array([x], dtype=np.float64).astype(np.float32).view(np.uint32)[0])
+    exp = (bits >> 23) & 0xFF
+    if exp == 0:
+        return 0
+    if exp == 255:
+        return (bits & 0x8000_0000) | WIDE_SAT
+    return bits
+
+
+def from_wide(bits):
+    exp = (bits >> 23) & 0xFF
+    if exp == 0:
+        return 0.0
+    if exp == 255:
+        return float("inf") if not bits >> 31 else float("-inf")
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
+def to_cwide(z):
+    return (to_wide(z.imag) << 32) | to_wide(z.real)
+
+
+def from_cwide(c):
+    return complex(from_wide(c & 0xFFFF_FFFF), from_wide(c >> 32))
+
+
+def quantize(z):
+    return from_cwide(to_cwide(complex(z)))
+
+
+def is_sat(bits):
+    return ((bits >> 23) & 0xFF) == 255
+
+
+class Probe:
+    """One system (B + mu I) X = D with the job context that places D."""
+
+    def __init__(self, gram, dmat, streams, mu):
+        self.size = gram.shape[0]
+        self.gram = gram
+        self.dmat = dmat
+        self.streams = streams
+        self.mu = to_wide(mu)
+        self.mu_value = from_wide(self.mu)
+        self.layer0 = []
+        self.layer_user = []
+        first = 0
+        for user, count in enumerate(streams):
+            self.layer0.append(first)
+            self.layer_user += [user] * count
+            first += count
+
+    def d_word(self, row):
+        user = self.layer_user[row]
+        first = self.layer0[user]
+        low = to_cwide(self.dmat[row, first])
+        high = to_cwide(self.dmat[row, first + 1]) if first + 1 <= row else 0
+        return (high << 64) | low
+
+    def reference(self):
+        amat = self.gram + self.mu_value * np.eye(self.size)
+        lower = scipy.linalg.cholesky(amat, lower=True)
+        ymat = scipy.linalg.solve_triangular(lower, self.dmat, lower=True)
+        xmat = scipy.linalg.cho_solve((lower, True), self.dmat)
+        eig = np.linalg.eigvalsh(amat)
+        return ymat, xmat, eig[-1] / eig[0]
+
+
+def random_unitary(rng, size):
+    z = rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size))
+    q, r = np.linalg.qr(z)
+    return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def hermitian_from_upper(upper):
+    """Quantized Hermitian matrix built from the upper triangle the solver reads."""
+    size = upper.shape[0]
+    out = np.zeros((size, size), dtype=complex)
+    for i in range(size):
+        out[i, i] = quantize(upper[i, i].real)
+        for j in range(i + 1, size):
+            out[i, j] = quantize(upper[i, j])
+            out[j, i] = np.conj(out[i, j])
+    return out
+
+
+def random_streams(rng, size):
+    streams = []
+    left = size
+    while left:
+        count = 2 if left >= 2 and rng.random() < 0.5 else 1
+        streams.append(count)
+        left -= count
+    return streams
+
+
+def random_d(rng, streams, scale=1.0):
+    size = sum(streams)
+    dmat = np.zeros((size, size), dtype=complex)
+    first = 0
+    for count in streams:
+        alpha = rng.uniform(0.25, 4.0)
+        for q in range(count):
+            dmat[first + q, first + q] = np.sqrt(alpha) * rng.uniform(1.0, 3.0)
+            for p in range(q):
+                dmat[first + q, first + p] = np.sqrt(alpha) * (rng.standard_normal() + 1j * rng.standard_normal())
+        first += count
+    dmat *= scale
+    return np.vectorize(quantize)(dmat)
+
+
+def random_probe(rng, size, cond, mu_rel, scale=1.0):
+    q = random_unitary(rng, size)
+    eig = np.logspace(0, -np.log10(cond), size) * scale
+    gram = hermitian_from_upper((q * eig) @ q.conj().T)
+    streams = random_streams(rng, size)
+    dmat = random_d(rng, streams)
+    mu = mu_rel * float(np.trace(gram).real) / size
+    return Probe(gram, dmat, streams, mu)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.lmax = len(dut.ctl_layer_user) // 4
+        self.kmax = len(dut.ctl_user_layer0) // 7
+        self.lanes = len(dut.mem_chol_mem_rdata) // 64
+        self.probe = None
+        self.junk = random.Random(7)
+        self.x_queue = collections.deque()
+        self.x_results = []
+        self.x_slot = 0
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.pwr_chol_start.value = 0
+        dut.pwr_chol_slot.value = 0
+        dut.pwr_chol_mu.value = 0
+        dut.pwr_x_slot.value = 0
+        dut.mac_x_req.value = 0
+        dut.mac_x_row.value = 0
+        dut.mac_x_col.value = 0
+        dut.ctl_job_l.value = 1
+        dut.ctl_layer_user.value = 0
+        dut.ctl_user_layer0.value = 0
+        dut.mem_chol_mem_rdata.value = 0
+        dut.user_d_data.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.ports())
+        await FallingEdge(dut.clk)
+
+    def junk_bits(self, width):
+        return self.junk.getrandbits(width)
+
+    async def ports(self):
+        """GRAM, D and X ports, sampled and driven at the falling edge."""
+        dut = self.dut
+        gram_due = collections.deque([None] * RD_LAT)
+        d_due = collections.deque([None] * RD_LAT)
+        x_due = collections.deque([None] * RD_LAT)
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            gram_row = gram_due.popleft()
+            d_row = d_due.popleft()
+            x_req = x_due.popleft()
+            if gram_row is None:
+                dut.mem_chol_mem_rdata.value = self.junk_bits(64 * self.lanes)
+            else:
+                dut.mem_chol_mem_rdata.value = gram_row
+            dut.user_d_data.value = self.junk_bits(128) if d_row is None else d_row
+            if x_req is not None:
+                self.x_results.append((x_req, int(dut.chol_x_data.value)))
+
+            if int(dut.chol_mem_req.value):
+                assert int(dut.chol_mem_region.value) == 3, "GRAM request names another region"
+                assert int(dut.chol_mem_col.value) == 0 and int(dut.chol_mem_minor.value) == 0
+                row = int(dut.chol_mem_major.value)
+                assert row < self.probe.size, f"GRAM row {row} past L"
+                word = 0
+                for j in range(self.lanes):
+                    if j < self.probe.size:
+                        lane = to_cwide(self.probe.gram[row, j])
+                    else:
+                        lane = self.junk_bits(64)
+                    word |= lane << (64 * j)
+                gram_due.append(word)
+            else:
+                gram_due.append(None)
+            if int(dut.chol_d_req.value):
+                row = int(dut.chol_d_row.value)
+                assert row < self.probe.size, f"D row {row} past L"
+                d_due.append(self.probe.d_word(row))
+            else:
+                d_due.append(None)
+
+            if self.x_queue:
+                slot, row, col = self.x_queue.popleft()
+                self.x_slot = slot
+                dut.pwr_x_slot.value = slot
+                dut.mac_x_req.value = 1
+                dut.mac_x_row.value = row
+                dut.mac_x_col.value = col
+                x_due.append((slot, row, col))
+            else:
+                dut.mac_x_req.value = 0
+                x_due.append(None)
+
+    def set_context(self, probe):
+        layer_user = 0
+        for layer, user in enumerate(probe.layer_user):
+            layer_user |= user << (4 * layer)
+        layer0 = 0
+        for user, first in enumerate(probe.layer0):
+            layer0 |= first << (7 * user)
+        self.dut.ctl_job_l.value = probe.size
+        self.dut.ctl_layer_user.value = layer_user
+        self.dut.ctl_user_layer0.value = layer0
+
+    async def run(self, probe, slot):
+        """Start one probe and return its results and its cycle count."""
+        dut = self.dut
+        self.probe = probe
+        self.set_context(probe)
+        while not int(dut.chol_ready.value):
+            await FallingEdge(dut.clk)
+        # pwr_x_slot names the incumbent, which a probe never shares
+        if self.x_queue:
+            self.x_slot = self.x_queue[0][0]
+            assert self.x_slot != slot, "X reads queued from the slot of the next probe"
+        elif self.x_slot == slot:
+            self.x_slot = (slot + 1) % 4
+        dut.pwr_x_slot.value = self.x_slot
+        dut.pwr_chol_slot.value = slot
+        dut.pwr_chol_mu.value = probe.mu
+        dut.pwr_chol_start.value = 1
+        start = self.cycle
+        await FallingEdge(dut.clk)
+        dut.pwr_chol_start.value = 0
+        while not int(dut.chol_done.value):
+            await FallingEdge(dut.clk)
+            assert self.cycle - start < WATCHDOG_CYCLES, "probe never finished"
+        cycles = self.cycle - start
+        assert int(dut.chol_done_slot.value) == slot
+        names = ["ynorm", "xnorm", "min_diag", "trace", "max_diag", "dnorm"]
+        out = {name: int(getattr(dut, "chol_" + name).value) for name in names}
+        out["infeasible"] = int(dut.chol_infeasible.value)
+        out["pivot_fail"] = int(dut.chol_pivot_fail.value)
+        await FallingEdge(dut.clk)
+        assert not int(dut.chol_done.value), "done longer than one cycle"
+        return out, cycles
+
+    async def read_x(self, slot, size):
+        self.x_results = []
+        for row in range(size):
+            for col in range(size):
+                self.x_queue.append((slot, row, col))
+        while len(self.x_results) < size * size:
+            await FallingEdge(self.dut.clk)
+        xmat = np.zeros((size, size), dtype=complex)
+        for (got_slot, row, col), word in self.x_results:
+            assert got_slot == slot
+            xmat[row, col] = from_cwide(word)
+        return xmat
+
+
+def tolerance(size, cond):
+    # The solve is backward stable, so with inputs that are exact in the wide format its relative
+    # forward error stays below about cond(A) times gamma_(3L+1), the rounding growth of the
+    # factorization and both triangular solves; complex products round up to three times per
+    # entry and 1/u_kk comes from a 2 ulp reciprocal square root, hence the factor 4 on the unit
+    # roundoff 2^-24. Y gets the same bound, because ||Y||_F^2 = tr(D^H A^-1 D) and the pivots
+    # carry the cancellation of A.
+    return 4.0 * (3 * size + 1) * UNIT * cond
+
+
+def check_probe(log, probe, out, xmat, label):
+    ymat, xref, cond = probe.reference()
+    size = probe.size
+    tol_x = tolerance(size, cond)
+    tol_y = tol_x
+    err_x = np.linalg.norm(xmat - xref) / np.linalg.norm(xref)
+    assert err_x <= tol_x, f"{label}: X error {err_x:.3e} above {tol_x:.3e} (cond {cond:.2e})"
+
+    ynorm_ref = float(np.linalg.norm(ymat) ** 2)
+    xnorm_ref = float(np.linalg.norm(xref) ** 2)
+    ynorm = from_wide(out["ynorm"])
+    xnorm = from_wide(out["xnorm"])
+    err_yn = abs(ynorm - ynorm_ref) / ynorm_ref
+    err_xn = abs(xnorm - xnorm_ref) / xnorm_ref
+    assert err_yn <= 2 * tol_y, f"{label}: ||Y||^2 {ynorm:.6e} against {ynorm_ref:.6e}"
+    assert err_xn <= 2 * tol_x, f"{label}: ||X||^2 {xnorm:.6e} against {xnorm_ref:.6e}"
+
+    # p carries the absolute errors of both norms through the subtraction
+    mu = probe.mu_value
+    p_ref = ynorm_ref - mu * xnorm_ref
+    p_dut = ynorm - mu * xnorm
+    p_tol = 2 * tol_y * ynorm_ref + 2 * tol_x * mu * xnorm_ref
+    assert abs(p_dut - p_ref) <= p_tol, f"{label}: p {p_dut:.6e} against {p_ref:.6e}"
+
+    diag = np.real(np.diag(probe.gram))
+    dnorm_ref = float(np.sum(np.abs(probe.dmat) ** 2))
+    trace_ref = float(np.sum(diag))
+    sum_tol = (2 * size + 4) * UNIT
+    assert abs(from_wide(out["dnorm"]) - dnorm_ref) <= sum_tol * dnorm_ref, f"{label}: ||D||^2"
+    assert abs(from_wide(out["trace"]) - trace_ref) <= sum_tol * trace_ref, f"{label}: trace"
+    assert from_wide(out["max_diag"]) == float(np.max(diag)), f"{label}: max diagonal"
+    assert out["pivot_fail"] == 0 and out["infeasible"] == 0, f"{label}: flagged infeasible"
+    log.info(
+        "%s: L=%d cond=%.1e mu=%.3e X err %.2e (tol %.2e) ||Y||^2 err %.2e ||X||^2 err %.2e",
+        label, size, cond, mu, err_x, tol_x, err_yn, err_xn,
+    )
+
+
+@cocotb.test()
+async def test_solve_sweep(dut):
+    """Random systems over L = 1 to L_max, several condition numbers, mu zero and positive."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(11)
+    conds = [1.0, 1e2, 1e4, 3e1, 1e3]
+    count = 0
+    for size in range(1, bench.lmax + 1):
+        for trial in range(2):
+            cond = conds[(size + trial) % len(conds)]
+            mu_rel = 0.0 if trial == 0 else rng.choice([1e-3, 0.1, 2.0])
+            scale = 10.0 ** rng.uniform(-3, 3)
+            probe = random_probe(rng, size, cond, mu_rel, scale)
+            slot = (size + trial) % 4
+            out, cycles = await bench.run(probe, slot)
+            xmat = await bench.read_x(slot, size)
+            check_probe(dut._log, probe, out, xmat, f"L={size} trial {trial} slot {slot} ({cycles} cycles)")
+            count += 1
+    dut._log.info("%d probes checked", count)
+
+
+@cocotb.test()
+async def test_slots_and_x_port(dut):
+    """Each slot keeps its own X, and X of one slot is read while a probe runs in another."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(23)
+    size = bench.lmax
+    probes = {}
+    for slot in range(4):
+        probes[slot] = random_probe(rng, size - slot, 1e2, 0.05 * slot)
+        out, _ = await bench.run(probes[slot], slot)
+        probes[slot].out = out
+    for slot in (2, 0, 3, 1):
+        xmat = await bench.read_x(slot, probes[slot].size)
+        check_probe(dut._log, probes[slot], probes[slot].out, xmat, f"slot {slot} kept")
+
+    # read slot 0 continuously while a new probe runs in slot 1
+    new = random_probe(rng, size, 1e3, 0.01)
+    reads = []
+    repeats = 1 + 1000 // (probes[0].size * probes[0].size)
+    for _ in range(repeats):
+        for row in range(probes[0].size):
+            for col in range(probes[0].size):
+                reads.append((0, row, col))
+    bench.x_results = []
+    bench.x_queue.extend(reads)
+    out, cycles = await bench.run(new, 1)
+    assert len(bench.x_results) > 0 and bench.x_queue, "X reads did not overlap the probe"
+    while len(bench.x_results) < len(reads):
+        await FallingEdge(dut.clk)
+    _, xref0, _ = probes[0].reference()
+    xmat0 = np.zeros_like(xref0)
+    for (slot, row, col), word in bench.x_results:
+        value = from_cwide(word)
+        if xmat0[row, col] != 0:
+            assert value == xmat0[row, col], "slot 0 changed while slot 1 ran"
+        xmat0[row, col] = value
+    check_probe(dut._log, probes[0], probes[0].out, xmat0, "slot 0 read during a probe")
+    xmat1 = await bench.read_x(1, size)
+    check_probe(dut._log, new, out, xmat1, f"slot 1 probe under X reads ({cycles} cycles)")
+
+
+def first_failing_row(probe):
+    """First row whose pivot falls to 2^-14 of its starting diagonal, in float64."""
+    amat = probe.gram + probe.mu_value * np.eye(probe.size)
+    work = amat.copy()
+    for k in range(probe.size):
+        pivot = work[k, k].real
+        if pivot <= PIVOT_REL * amat[k, k].real:
+            return k, pivot / amat[k, k].real
+        work[k + 1 :, k + 1 :] -= np.outer(work[k + 1 :, k], work[k, k + 1 :]) / pivot
+    return None, None
+
+
+@cocotb.test()
+async def test_pivot_fail(dut):
+    """Identical rows of G make B singular; the pivot test names the row and min_diag follows."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(31)
+    cases = [(2, 0, 1), (5, 1, 3), (bench.lmax, 2, bench.lmax - 2), (bench.lmax, 0, bench.lmax - 1)]
+    for size, copy_from, copy_to in cases:
+        width = size + 3
+        gmat = rng.standard_normal((size, width)) + 1j * rng.standard_normal((size, width))
+        gmat *= 10.0 ** rng.uniform(-1, 1, size)[:, None]
+        gmat[copy_to] = gmat[copy_from]
+        gram = hermitian_from_upper(gmat @ gmat.conj().T)
+        streams = random_streams(rng, size)
+        probe = Probe(gram, random_d(rng, streams), streams, 0.0)
+        row, _ = first_failing_row(probe)
+        assert row == copy_to, "reference does not fail where the copy is"
+        out, cycles = await bench.run(probe, size % 4)
+        assert out["pivot_fail"] == 1, f"L={size}: copied row {copy_to} passed the pivot test"
+        assert out["infeasible"] == 1
+        want = float(np.min(np.real(np.diag(gram))[: copy_to + 1]))
+        assert from_wide(out["min_diag"]) == want, f"L={size}: min_diag {from_wide(out['min_diag'])} not {want}"
+        dut._log.info("L=%d copy %d->%d: pivot fail, min_diag %.4e (%d cycles)", size, copy_from, copy_to, want, cycles)
+
+        # a multiplier well above the failing pivot clears the test and the solve is checked again
+        probe_mu = Probe(gram, probe.dmat, streams, 1e-2 * float(np.trace(gram).real) / size)
+        out, _ = await bench.run(probe_mu, (size + 1) % 4)
+        xmat = await bench.read_x((size + 1) % 4, size)
+        check_probe(dut._log, probe_mu, out, xmat, f"L={size} with mu")
+
+
+@cocotb.test()
+async def test_saturation(dut):
+    """A tiny B against a large D overflows ||Y||^2, and a saturated B entry saturates the solve."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(41)
+    size = min(4, bench.lmax)
+    streams = [1] * size
+    gram = hermitian_from_upper(np.eye(size) * 1e-30)
+    dmat = random_d(rng, streams, scale=1e10)
+    out, _ = await bench.run(Probe(gram, dmat, streams, 0.0), 2)
+    assert out["infeasible"] == 1 and out["pivot_fail"] == 0
+    assert is_sat(out["ynorm"]), "||Y||^2 did not saturate"
+
+    gram = random_probe(rng, size, 10.0, 0.0).gram
+    gram[1, 2] = complex(3.5e38, 0.0)
+    gram[2, 1] = np.conj(gram[1, 2])
+    out, _ = await bench.run(Probe(gram, random_d(rng, streams), streams, 0.0), 3)
+    assert out["infeasible"] == 1, "saturated B entry not flagged"
+
+
+@cocotb.test()
+async def test_cycles(dut):
+    """Cycles of one probe from start to done at L = 16 and L = 8."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(53)
+    for size in sorted({min(16, bench.lmax), 8}, reverse=True):
+        probe = random_probe(rng, size, 1e2, 0.0)
+        out, cycles = await bench.run(probe, 0)
+        xmat = await bench.read_x(0, size)
+        check_probe(dut._log, probe, out, xmat, f"cycle run L={size}")
+        dut._log.info("one probe at L=%d takes %d cycles from start to done", size, cycles)
+
+
+@cocotb.test()
+async def test_reset_mid_probe(dut):
+    """A reset in the middle of a probe drops it, and the next probe runs clean."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(61)
+    size = bench.lmax
+    for cut in (5, 40, 200):
+        probe = random_probe(rng, size, 1e2, 0.0)
+        bench.probe = probe
+        bench.set_context(probe)
+        bench.x_slot = 0
+        dut.pwr_x_slot.value = 0
+        dut.pwr_chol_slot.value = 2
+        dut.pwr_chol_mu.value = probe.mu
+        dut.pwr_chol_start.value = 1
+        await FallingEdge(dut.clk)
+        dut.pwr_chol_start.value = 0
+        for _ in range(cut):
+            await FallingEdge(dut.clk)
+        assert not int(dut.chol_done.value)
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+            assert not int(dut.chol_done.value)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.chol_ready.value), "not ready in the first cycle after reset"
+        again = random_probe(rng, size, 1e3, 0.02)
+        out, _ = await bench.run(again, 2)
+        xmat = await bench.read_x(2, size)
+        check_probe(dut._log, again, out, xmat, f"after reset at cycle {cut}")
+
+
+@cocotb.test()
+async def test_zero_row(dut):
+    """A zero row of G fails its pivot at once and min_diag is that zero diagonal."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(71)
+    size = min(6, bench.lmax)
+    gmat = rng.standard_normal((size, size + 2)) + 1j * rng.standard_normal((size, size + 2))
+    gmat[2] = 0
+    gram = hermitian_from_upper(gmat @ gmat.conj().T)
+    streams = random_streams(rng, size)
+    out, _ = await bench.run(Probe(gram, random_d(rng, streams), streams, 0.0), 1)
+    assert out["pivot_fail"] == 1 and out["infeasible"] == 1
+    assert from_wide(out["min_diag"]) == 0.0, "min_diag is not the zero diagonal"
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Each start lands in the cycle of the previous done, with L changing between probes."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(83)
+    sizes = [bench.lmax, 1, 3, bench.lmax - 1, 2, 5 % bench.lmax + 1]
+    probes = [random_probe(rng, size, 1e2, 0.1 * (n % 2)) for n, size in enumerate(sizes)]
+    slots = [n % 4 for n in range(len(probes))]
+    results = []
+    bench.x_slot = 3
+    dut.pwr_x_slot.value = 3
+    for n, probe in enumerate(probes):
+        bench.probe = probe
+        bench.set_context(probe)
+        # the last slot is the incumbent here, so no probe may use it
+        dut.pwr_chol_slot.value = slots[n] if slots[n] != 3 else 1
+        dut.pwr_chol_mu.value = probe.mu
+        dut.pwr_chol_start.value = 1
+        assert int(dut.chol_ready.value), "not ready in the cycle of done"
+        await FallingEdge(dut.clk)
+        dut.pwr_chol_start.value = 0
+        start = bench.cycle
+        while not int(dut.chol_done.value):
+            await FallingEdge(dut.clk)
+            assert bench.cycle - start < WATCHDOG_CYCLES
+        names = ["ynorm", "xnorm", "min_diag", "trace", "max_diag", "dnorm"]
+        out = {name: int(getattr(dut, "chol_" + name).value) for name in names}
+        out["infeasible"] = int(dut.chol_infeasible.value)
+        out["pivot_fail"] = int(dut.chol_pivot_fail.value)
+        results.append(out)
+    await FallingEdge(dut.clk)
+    dut.pwr_x_slot.value = 0
+    bench.x_slot = 0
+    # X of the last probe of each slot
+    last = {}
+    for n in range(len(probes)):
+        last[slots[n] if slots[n] != 3 else 1] = n
+    for slot, n in sorted(last.items()):
+        xmat = await bench.read_x(slot, probes[n].size)
+        check_probe(dut._log, probes[n], results[n], xmat, f"back to back probe {n} slot {slot}")

@@ -1,0 +1,232 @@
+module ust_chol_load (
+    clk,
+    rst_n,
+    load_start,
+    load_rows,
+    load_busy,
+    ctl_layer_user,
+    ctl_user_layer0,
+    chol_mem_req,
+    chol_mem_region,
+    chol_mem_buf,
+    chol_mem_col,
+    chol_mem_major,
+    chol_mem_minor,
+    mem_chol_mem_rdata,
+    chol_d_req,
+    chol_d_row,
+    user_d_data,
+    load_issue,
+    load_next,
+    load_arrive,
+    load_bdiag,
+    load_valid,
+    load_row,
+    load_packed,
+    load_max,
+    load_diag_row,
+    load_diag
+);
+
+  // the shared constants are mostly unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_build.vh"
+  `include "ust_fmt.vh"
+  `include "ust_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = UST_LAYER_W + 1;
+  localparam ROW_ADDR_W = $clog2(UST_L_MAX);
+  localparam LANES = UST_L_MAX + 1;
+  localparam A_W = LANES * UST_CWIDE_W;
+  localparam D_W = 2 * UST_CWIDE_W;
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+
+  input clk;
+  input rst_n;
+  input load_start;
+  input [IDX_W-1:0] load_rows;
+  input [UST_L_MAX-1:0] load_busy;
+  input [UST_USER_W*UST_L_MAX-1:0] ctl_layer_user;
+  // a first layer is below 16, so its top bits go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [UST_DIM_W*UST_K_MAX-1:0] ctl_user_layer0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output chol_mem_req;
+  output [2:0] chol_mem_region;
+  output chol_mem_buf;
+  output chol_mem_col;
+  output [UST_IDX_W-1:0] chol_mem_major;
+  output [UST_IDX_W-1:0] chol_mem_minor;
+  input [UST_CWIDE_W*UST_LANES-1:0] mem_chol_mem_rdata;
+  output chol_d_req;
+  output [UST_LAYER_W-1:0] chol_d_row;
+  input [D_W-1:0] user_d_data;
+  output load_issue;
+  output [IDX_W-1:0] load_next;
+  output load_arrive;
+  output [UST_WIDE_W-1:0] load_bdiag;
+  output load_valid;
+  output [IDX_W-1:0] load_row;
+  output [A_W-1:0] load_packed;
+  output [UST_WIDE_W-1:0] load_max;
+  input [ROW_ADDR_W-1:0] load_diag_row;
+  output [UST_WIDE_W-1:0] load_diag;
+
+  genvar lane;
+
+  // ordered key of a wide value, every zero maps to the same key
+  function [UST_WIDE_W-1:0] order_key;
+    input [UST_WIDE_W-1:0] value;
+    begin
+      if (value[SIGN_BIT-1:EXP_LSB] == {UST_EXP_W{1'b0}}) begin
+        order_key = {1'b1, {(UST_WIDE_W - 1) {1'b0}}};
+      end else if (value[SIGN_BIT]) begin
+        order_key = ~value;
+      end else begin
+        order_key = {1'b1, value[SIGN_BIT-1:0]};
+      end
+    end
+  endfunction
+
+  // requests, one row of B and D a cycle
+  reg load_on;
+  reg [IDX_W-1:0] load_next;
+  wire [ROW_ADDR_W-1:0] load_addr = load_next[ROW_ADDR_W-1:0];
+  wire [UST_USER_W-1:0] load_user = ctl_layer_user[load_addr*UST_USER_W+:UST_USER_W];
+
+  reg [IDX_W-1:0] load_layer0;
+  integer user;
+
+  // first layer of the row's user, a user past K_max reads as zero
+  always @(*) begin
+    load_layer0 = {IDX_W{1'b0}};
+    for (user = 0; user < UST_K_MAX; user = user + 1) begin
+      if (load_user == user[UST_USER_W-1:0]) begin
+        load_layer0 = ctl_user_layer0[user*UST_DIM_W+:IDX_W];
+      end
+    end
+  end
+
+  assign load_issue = load_on && !load_busy[load_addr];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_on   <= 1'b0;
+      load_next <= {IDX_W{1'b0}};
+    end else if (load_start) begin
+      load_on   <= 1'b1;
+      load_next <= {IDX_W{1'b0}};
+    end else if (load_issue) begin
+      load_next <= load_next + 1'b1;
+      if (load_next + 1'b1 == load_rows) begin
+        load_on <= 1'b0;
+      end
+    end
+  end
+
+  assign chol_mem_req = load_issue;
+  assign chol_mem_region = UST_RGN_GRAM;
+  assign chol_mem_buf = 1'b0;
+  assign chol_mem_col = 1'b0;
+  assign chol_mem_major = {{(UST_IDX_W - IDX_W) {1'b0}}, load_next};
+  assign chol_mem_minor = {UST_IDX_W{1'b0}};
+  assign chol_d_req = load_issue;
+  assign chol_d_row = load_next[UST_LAYER_W-1:0];
+
+  // data two cycles after the request
+  reg load_v_q1;
+  reg load_v_q2;
+  reg [IDX_W-1:0] load_row_q1;
+  reg [IDX_W-1:0] load_row_q2;
+  reg [IDX_W-1:0] load_first_q1;
+  reg [IDX_W-1:0] load_first_q2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_v_q1 <= 1'b0;
+      load_v_q2 <= 1'b0;
+    end else begin
+      load_v_q1 <= load_issue;
+      load_v_q2 <= load_v_q1;
+    end
+  end
+
+  always @(posedge clk) begin
+    load_row_q1   <= load_next;
+    load_first_q1 <= load_layer0;
+    load_row_q2   <= load_row_q1;
+    load_first_q2 <= load_first_q1;
+  end
+
+  assign load_arrive = load_v_q2;
+
+  // Pack row i as Y columns 0..i on lanes 0..i and A columns i..L-1 on lanes
+  // i+1..L, so a pivot row and its targets line up lane by lane.
+  wire [A_W-1:0] load_pack;
+  wire [UST_CWIDE_W-1:0] load_d_low = user_d_data[UST_CWIDE_W-1:0];
+  wire [UST_CWIDE_W-1:0] load_d_high = user_d_data[D_W-1:UST_CWIDE_W];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pack
+      localparam [IDX_W-1:0] LANE = lane;
+      wire [UST_CWIDE_W-1:0] load_gram;
+      wire [UST_CWIDE_W-1:0] load_y;
+      if (lane == 0) begin : g_first
+        assign load_gram = {UST_CWIDE_W{1'b0}};
+      end else begin : g_rest
+        assign load_gram = mem_chol_mem_rdata[(lane-1)*UST_CWIDE_W+:UST_CWIDE_W];
+      end
+      assign load_y = (LANE == load_first_q2) ? load_d_low :
+          ((LANE == load_first_q2 + 1'b1) ? load_d_high : {UST_CWIDE_W{1'b0}});
+      // lane 0 always holds a Y entry
+      /* verilator lint_off UNSIGNED */
+      assign load_pack[lane*UST_CWIDE_W+:UST_CWIDE_W] = (LANE <= load_row_q2) ? load_y :
+          ((LANE <= load_rows) ? load_gram : {UST_CWIDE_W{1'b0}});
+      /* verilator lint_on UNSIGNED */
+    end
+  endgenerate
+
+  reg load_valid;
+  reg [IDX_W-1:0] load_row;
+  reg [A_W-1:0] load_packed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid <= 1'b0;
+    end else begin
+      load_valid <= load_v_q2;
+    end
+  end
+
+  always @(posedge clk) begin
+    load_row <= load_row_q2;
+    if (load_v_q2) begin
+      load_packed <= load_pack;
+    end
+  end
+
+  // diagonal of B
+  reg [UST_WIDE_W-1:0] load_bdiags[0:UST_L_MAX-1];
+  reg [UST_WIDE_W-1:0] load_max;
+  wire load_new_max = (load_row_q2 == {IDX_W{1'b0}}) || (order_key(
+      load_bdiag
+  ) > order_key(
+      load_max
+  ));
+
+  assign load_bdiag = mem_chol_mem_rdata[load_row_q2[ROW_ADDR_W-1:0]*UST_CWIDE_W+:UST_WIDE_W];
+
+  always @(posedge clk) begin
+    if (load_v_q2) begin
+      load_bdiags[load_row_q2[ROW_ADDR_W-1:0]] <= load_bdiag;
+      if (load_new_max) begin
+        load_max <= load_bdiag;
+      end
+    end
+  end
+
+  assign load_diag = load_bdiags[load_diag_row];
+
+endmodule
