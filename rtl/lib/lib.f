@@ -6,3 +6,7 @@ ust_fp_narrow.v
 ust_fp_widen.v
 ust_bf_to_fp.v
 ust_fp_to_bf.v
+ust_fp_rsqrt_table.v
+ust_fp_rsqrt.v
+ust_fp_log2_table.v
+ust_fp_log2.v

@@ -1,0 +1,178 @@
+"""Reference results for the library tests, computed from Fractions apart from ust_fp."""
+
+from decimal import Decimal, localcontext
+from fractions import Fraction
+import math
+
+BIAS = 127
+SAT_EXP = 255
+
+
+def split(bits, frac_w):
+    return (bits >> (frac_w + 8)) & 1, (bits >> frac_w) & 0xFF, bits & ((1 << frac_w) - 1)
+
+
+def kind(bits, frac_w=23):
+    exp = split(bits, frac_w)[1]
+    return "zero" if exp == 0 else "sat" if exp == SAT_EXP else "num"
+
+
+def exact(bits, frac_w=23):
+    sign, exp, frac = split(bits, frac_w)
+    if exp == 0:
+        return Fraction(0)
+    mag = Fraction(2**frac_w + frac, 2**frac_w) * Fraction(2) ** (exp - BIAS)
+    return -mag if sign else mag
+
+
+def saturated(sign, frac_w=23):
+    return (sign << (frac_w + 8)) | (SAT_EXP << frac_w)
+
+
+def encode(x, frac_w=23):
+    """Pattern of a value known to be representable with E from 1 to 254."""
+    sign = int(x < 0)
+    mag = abs(x)
+    e = math.floor(math.log2(mag))
+    while Fraction(2) ** e > mag:
+        e -= 1
+    while Fraction(2) ** (e + 1) <= mag:
+        e += 1
+    steps = mag / Fraction(2) ** (e - frac_w)
+    assert steps.denominator == 1 and 2**frac_w <= steps < 2 ** (frac_w + 1)
+    return (sign << (frac_w + 8)) | ((e + BIAS) << frac_w) | (int(steps) - 2**frac_w)
+
+
+def nearest(x, frac_w=23):
+    """Nearest value with frac_w fraction bits, ties to the even neighbour, exponent unbounded."""
+    if x == 0:
+        return Fraction(0)
+    mag = abs(x)
+    e = math.floor(math.log2(mag))
+    while Fraction(2) ** e > mag:
+        e -= 1
+    while Fraction(2) ** (e + 1) <= mag:
+        e += 1
+    ulp = Fraction(2) ** (e - frac_w)
+    steps_low = mag // ulp
+    low = steps_low * ulp
+    high = low + ulp
+    if mag - low < high - mag:
+        pick = low
+    elif high - mag < mag - low:
+        pick = high
+    else:
+        pick = low if steps_low % 2 == 0 else high
+    return pick if x > 0 else -pick
+
+
+def finish(x, frac_w=23):
+    """Round, then flush below the smallest normal or saturate above the largest finite value."""
+    r = nearest(x, frac_w)
+    largest = (2 - Fraction(1, 2**frac_w)) * Fraction(2) ** (254 - BIAS)
+    if abs(r) < Fraction(2) ** (1 - BIAS):
+        return 0
+    if abs(r) > largest:
+        return saturated(int(r < 0), frac_w)
+    return encode(r, frac_w)
+
+
+def add(a, b):
+    if kind(a) == "sat":
+        return saturated(a >> 31)
+    if kind(b) == "sat":
+        return saturated(b >> 31)
+    return finish(exact(a) + exact(b))
+
+
+def mul(a, b):
+    if kind(a) == "zero" or kind(b) == "zero":
+        return 0
+    if kind(a) == "sat" or kind(b) == "sat":
+        return saturated((a ^ b) >> 31)
+    return finish(exact(a) * exact(b))
+
+
+def negate(a):
+    return a ^ 0x8000_0000
+
+
+def cadd(a, b):
+    mask = 0xFFFF_FFFF
+    return (add(a >> 32, b >> 32) << 32) | add(a & mask, b & mask)
+
+
+def cmul(a, b, conj_b):
+    mask = 0xFFFF_FFFF
+    ar, ai, br, bi = a & mask, a >> 32, b & mask, b >> 32
+    if conj_b:
+        bi = negate(bi)
+    real = add(mul(ar, br), negate(mul(ai, bi)))
+    imag = add(mul(ar, bi), mul(ai, br))
+    return (imag << 32) | real
+
+
+def narrow(a):
+    if kind(a) == "zero":
+        return 0
+    if kind(a) == "sat":
+        return saturated(a >> 31, 15)
+    return finish(exact(a), 15)
+
+
+def widen(a):
+    if kind(a, 15) == "zero":
+        return 0
+    if kind(a, 15) == "sat":
+        return saturated(a >> 23)
+    return encode(exact(a, 15))
+
+
+def signed(bits, width):
+    return bits - (1 << width) if bits >> (width - 1) & 1 else bits
+
+
+def bf_to_fp(mant, exp):
+    x = Fraction(signed(mant, 16)) * Fraction(2) ** (signed(exp, 8) - 15)
+    if abs(x) < Fraction(2) ** -126:
+        return 0
+    return encode(x, 15)
+
+
+def fp_to_bf(a, exp):
+    if kind(a) == "zero":
+        n = 0
+    elif kind(a) == "sat":
+        n = -32768 if a >> 31 else 32767
+    else:
+        # round() of a Fraction takes ties to even
+        n = min(32767, max(-32768, round(exact(a) * Fraction(2) ** (15 - signed(exp, 8)))))
+    return n & 0xFFFF
+
+
+def to_decimal(x):
+    return Decimal(x.numerator) / Decimal(x.denominator)
+
+
+def rsqrt_error(a, y):
+    """Distance of y from 1/sqrt(a) in ulp of the exact result, for positive finite a."""
+    with localcontext() as ctx:
+        ctx.prec = 60
+        want = 1 / to_decimal(exact(a)).sqrt()
+        got = to_decimal(exact(y))
+        binade = math.frexp(float(want))[1] - 1
+        # at a power of two the smaller ulp is taken
+        binade = min(binade, split(y, 23)[1] - BIAS) if kind(y) == "num" else binade
+        return float(abs(got - want) / Decimal(2) ** (binade - 23))
+
+
+def log2_error(a, y):
+    """Distance of y from log2(a) and the allowed distance 2^-20 + 1 ulp, for positive finite a."""
+    with localcontext() as ctx:
+        ctx.prec = 60
+        want = to_decimal(exact(a)).ln() / Decimal(2).ln()
+        got = to_decimal(exact(y)) if kind(y) != "sat" else Decimal(10) ** 40
+        ulp = Decimal(0)
+        if want != 0:
+            ulp = Decimal(2) ** (math.frexp(float(abs(want)))[1] - 1 - 23)
+        return float(abs(got - want)), float(Decimal(2) ** -20 + ulp)

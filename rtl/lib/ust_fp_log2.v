@@ -1,0 +1,240 @@
+module ust_fp_log2 (
+    clk,
+    a,
+    y
+);
+
+  // the shared constants are mostly unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam INDEX_W = 6;
+  localparam T_W = UST_WIDE_FRAC_W - INDEX_W;
+  localparam T_LO_W = 8;
+  localparam T_HI_W = T_W - T_LO_W;
+  localparam C0_W = 31;
+  localparam C1_W = 26;
+  localparam C2_W = 19;
+  localparam VALUE_FRAC_W = C0_W - 1;
+  localparam INNER_W = C1_W + 1;
+  localparam PART_W = INNER_W + T_HI_W + 1;
+  localparam FIXED_W = UST_EXP_W + VALUE_FRAC_W;
+  localparam SUM_W = FIXED_W + T_W;
+  localparam LZC_W = 6;
+  localparam CALC_W = UST_EXP_W + 2;
+  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam [UST_EXP_W-1:0] BIAS = UST_EXP_BIAS;
+  localparam [LZC_W-1:0] LZC_ALL = FIXED_W;
+  localparam [LZC_W-1:0] LZC_TOP = FIXED_W - 1;
+  // a leading one at the top bit of the fixed-point value has weight 2^(FIXED_W - 1 - VALUE_FRAC_W)
+  localparam signed [CALC_W-1:0] RESULT_TOP = UST_EXP_BIAS + FIXED_W - 1 - VALUE_FRAC_W;
+
+  input clk;
+  input [UST_WIDE_W-1:0] a;
+  output [UST_WIDE_W-1:0] y;
+
+  // leading zeros of the magnitude, FIXED_W when it is zero
+  function [LZC_W-1:0] leading_zeros;
+    input [FIXED_W-1:0] value;
+    integer i;
+    reg found;
+    begin
+      leading_zeros = LZC_ALL;
+      found = 1'b0;
+      for (i = FIXED_W - 1; i >= 0; i = i - 1) begin
+        if (value[i] && !found) begin
+          leading_zeros = LZC_TOP - i[LZC_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // operand fields
+  wire log_sign = a[SIGN_BIT];
+  wire [UST_EXP_W-1:0] log_exp = a[SIGN_BIT-1:EXP_LSB];
+  wire [UST_WIDE_FRAC_W-1:0] log_frac = a[EXP_LSB-1:0];
+  wire log_nonpos = log_sign | (log_exp == EXP_ZERO);
+  wire log_sat = (log_exp == EXP_SAT);
+
+  wire [C0_W-1:0] log_c0;
+  wire [C1_W-1:0] log_c1;
+  wire [C2_W-1:0] log_c2;
+
+  ust_fp_log2_table u_table (
+      .index(log_frac[UST_WIDE_FRAC_W-1:T_W]),
+      .c0   (log_c0),
+      .c1   (log_c1),
+      .c2   (log_c2)
+  );
+
+  // stage 1: table
+  // The table keeps c0 below 2^30, so its top bit is always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [C0_W-1:0] log_c0_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [C1_W-1:0] log_c1_s1;
+  reg signed [C2_W-1:0] log_c2_s1;
+  reg [T_W-1:0] log_t_s1;
+  reg [UST_EXP_W-1:0] log_int_s1;
+  reg log_nonpos_s1;
+  reg log_sat_s1;
+
+  always @(posedge clk) begin
+    log_c0_s1 <= log_c0;
+    log_c1_s1 <= log_c1;
+    log_c2_s1 <= log_c2;
+    log_t_s1 <= log_frac[T_W-1:0];
+    log_int_s1 <= log_exp - BIAS;
+    log_nonpos_s1 <= log_nonpos;
+    log_sat_s1 <= log_sat;
+  end
+
+  // stage 2: c2 t
+  // The low product bits here and in stage 5 are dropped, which floors the result as the table
+  // generator assumes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [C2_W+T_W:0] log_quad_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [VALUE_FRAC_W-1:0] log_c0_s2;
+  reg signed [C1_W-1:0] log_c1_s2;
+  reg [T_W-1:0] log_t_s2;
+  reg [UST_EXP_W-1:0] log_int_s2;
+  reg log_nonpos_s2;
+  reg log_sat_s2;
+
+  always @(posedge clk) begin
+    log_quad_s2 <= log_c2_s1 * $signed({1'b0, log_t_s1});
+    log_c0_s2 <= log_c0_s1[VALUE_FRAC_W-1:0];
+    log_c1_s2 <= log_c1_s1;
+    log_t_s2 <= log_t_s1;
+    log_int_s2 <= log_int_s1;
+    log_nonpos_s2 <= log_nonpos_s1;
+    log_sat_s2 <= log_sat_s1;
+  end
+
+  // stage 3: c1 + c2 t
+  wire signed [INNER_W-1:0] log_quad_top = {
+    {(INNER_W - C2_W - 1) {log_quad_s2[C2_W+T_W]}}, log_quad_s2[C2_W+T_W:T_W]
+  };
+
+  reg signed [INNER_W-1:0] log_inner_s3;
+  reg [VALUE_FRAC_W-1:0] log_c0_s3;
+  reg [T_W-1:0] log_t_s3;
+  reg [UST_EXP_W-1:0] log_int_s3;
+  reg log_nonpos_s3;
+  reg log_sat_s3;
+
+  always @(posedge clk) begin
+    log_inner_s3 <= log_c1_s2 + log_quad_top;
+    log_c0_s3 <= log_c0_s2;
+    log_t_s3 <= log_t_s2;
+    log_int_s3 <= log_int_s2;
+    log_nonpos_s3 <= log_nonpos_s2;
+    log_sat_s3 <= log_sat_s2;
+  end
+
+  // stage 4: (c1 + c2 t) t in two parts of t
+  reg signed [PART_W-1:0] log_part_hi_s4;
+  reg signed [PART_W-1:0] log_part_lo_s4;
+  reg [VALUE_FRAC_W-1:0] log_c0_s4;
+  reg [UST_EXP_W-1:0] log_int_s4;
+  reg log_nonpos_s4;
+  reg log_sat_s4;
+
+  always @(posedge clk) begin
+    log_part_hi_s4 <= log_inner_s3 * $signed({1'b0, log_t_s3[T_W-1:T_LO_W]});
+    log_part_lo_s4 <= log_inner_s3 * $signed({2'b00, log_t_s3[T_LO_W-1:0]});
+    log_c0_s4 <= log_c0_s3;
+    log_int_s4 <= log_int_s3;
+    log_nonpos_s4 <= log_nonpos_s3;
+    log_sat_s4 <= log_sat_s3;
+  end
+
+  // stage 5: e + c0 + (c1 + c2 t) t in fixed point, e and c0 side by side
+  wire signed [SUM_W-1:0] log_part_hi = {
+    {(SUM_W - PART_W - T_LO_W) {log_part_hi_s4[PART_W-1]}}, log_part_hi_s4, {T_LO_W{1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_part_lo = {
+    {(SUM_W - PART_W) {log_part_lo_s4[PART_W-1]}}, log_part_lo_s4
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] log_sum = $signed(
+      {log_int_s4, log_c0_s4, {T_W{1'b0}}}
+  ) + log_part_hi + log_part_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [FIXED_W-1:0] log_fixed_s5;
+  reg log_nonpos_s5;
+  reg log_sat_s5;
+
+  always @(posedge clk) begin
+    log_fixed_s5 <= log_sum[SUM_W-1:T_W];
+    log_nonpos_s5 <= log_nonpos_s4;
+    log_sat_s5 <= log_sat_s4;
+  end
+
+  // stage 6: magnitude
+  reg [FIXED_W-1:0] log_mag_s6;
+  reg log_sign_s6;
+  reg log_nonpos_s6;
+  reg log_sat_s6;
+
+  always @(posedge clk) begin
+    log_mag_s6 <= log_fixed_s5[FIXED_W-1] ? -log_fixed_s5 : log_fixed_s5;
+    log_sign_s6 <= log_fixed_s5[FIXED_W-1];
+    log_nonpos_s6 <= log_nonpos_s5;
+    log_sat_s6 <= log_sat_s5;
+  end
+
+  // stage 7: normalize
+  wire [LZC_W-1:0] log_lzc = leading_zeros(log_mag_s6);
+  wire [FIXED_W-1:0] log_norm = log_mag_s6 << log_lzc;
+
+  reg [MANT_W-1:0] log_mant_s7;
+  reg log_guard_s7;
+  reg log_sticky_s7;
+  reg [UST_EXP_W-1:0] log_exp_s7;
+  reg log_zero_s7;
+  reg log_sign_s7;
+  reg log_nonpos_s7;
+  reg log_sat_s7;
+
+  always @(posedge clk) begin
+    log_mant_s7 <= log_norm[FIXED_W-1:FIXED_W-MANT_W];
+    log_guard_s7 <= log_norm[FIXED_W-MANT_W-1];
+    log_sticky_s7 <= |log_norm[FIXED_W-MANT_W-2:0];
+    log_exp_s7 <= RESULT_TOP[UST_EXP_W-1:0] - {{(UST_EXP_W - LZC_W) {1'b0}}, log_lzc};
+    log_zero_s7 <= (log_lzc == LZC_ALL);
+    log_sign_s7 <= log_sign_s6;
+    log_nonpos_s7 <= log_nonpos_s6;
+    log_sat_s7 <= log_sat_s6;
+  end
+
+  // stage 8: round, the exponent stays between 97 and 134
+  wire log_round_up = log_guard_s7 & (log_sticky_s7 | log_mant_s7[0]);
+  wire [MANT_W:0] log_mant_rnd = {1'b0, log_mant_s7} + {{MANT_W{1'b0}}, log_round_up};
+  wire [UST_EXP_W-1:0] log_exp_rnd = log_exp_s7 + {{(UST_EXP_W - 1) {1'b0}}, log_mant_rnd[MANT_W]};
+
+  reg [UST_WIDE_W-1:0] log_y_s8;
+
+  always @(posedge clk) begin
+    if (log_nonpos_s7) begin
+      log_y_s8 <= {1'b1, EXP_SAT, {UST_WIDE_FRAC_W{1'b0}}};
+    end else if (log_sat_s7) begin
+      log_y_s8 <= UST_WIDE_SAT;
+    end else if (log_zero_s7) begin
+      log_y_s8 <= UST_WIDE_ZERO;
+    end else begin
+      log_y_s8 <= {log_sign_s7, log_exp_rnd, log_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+    end
+  end
+
+  assign y = log_y_s8;
+
+endmodule

@@ -1,0 +1,115 @@
+module ust_fp_mul (
+    clk,
+    a,
+    b,
+    y
+);
+
+  // the shared constants are mostly unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam HALF_W = MANT_W / 2;
+  localparam PART_W = 2 * HALF_W;
+  localparam PROD_W = 2 * MANT_W;
+  localparam CALC_W = UST_EXP_W + 2;
+  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam signed [CALC_W-1:0] BIAS = UST_EXP_BIAS;
+  localparam signed [CALC_W-1:0] EXP_MAX = UST_EXP_SAT - 1;
+  localparam signed [CALC_W-1:0] EXP_MIN = 1;
+
+  input clk;
+  input [UST_WIDE_W-1:0] a;
+  input [UST_WIDE_W-1:0] b;
+  output [UST_WIDE_W-1:0] y;
+
+  // operand fields
+  wire [UST_EXP_W-1:0] mul_a_exp = a[SIGN_BIT-1:EXP_LSB];
+  wire [UST_EXP_W-1:0] mul_b_exp = b[SIGN_BIT-1:EXP_LSB];
+  wire mul_a_zero = (mul_a_exp == EXP_ZERO);
+  wire mul_b_zero = (mul_b_exp == EXP_ZERO);
+  wire mul_a_sat = (mul_a_exp == EXP_SAT);
+  wire mul_b_sat = (mul_b_exp == EXP_SAT);
+  wire [MANT_W-1:0] mul_a_mant = {1'b1, a[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] mul_b_mant = {1'b1, b[EXP_LSB-1:0]};
+  wire signed [CALC_W-1:0] mul_exp_sum = $signed(
+      {2'b00, mul_a_exp}
+  ) + $signed(
+      {2'b00, mul_b_exp}
+  ) - BIAS;
+
+  // stage 1: partial products
+  reg [PART_W-1:0] mul_hh_s1;
+  reg [PART_W-1:0] mul_hl_s1;
+  reg [PART_W-1:0] mul_lh_s1;
+  reg [PART_W-1:0] mul_ll_s1;
+  reg mul_sign_s1;
+  reg mul_zero_s1;
+  reg mul_sat_s1;
+  reg signed [CALC_W-1:0] mul_exp_s1;
+
+  always @(posedge clk) begin
+    mul_hh_s1   <= mul_a_mant[MANT_W-1:HALF_W] * mul_b_mant[MANT_W-1:HALF_W];
+    mul_hl_s1   <= mul_a_mant[MANT_W-1:HALF_W] * mul_b_mant[HALF_W-1:0];
+    mul_lh_s1   <= mul_a_mant[HALF_W-1:0] * mul_b_mant[MANT_W-1:HALF_W];
+    mul_ll_s1   <= mul_a_mant[HALF_W-1:0] * mul_b_mant[HALF_W-1:0];
+    mul_sign_s1 <= a[SIGN_BIT] ^ b[SIGN_BIT];
+    mul_zero_s1 <= mul_a_zero | mul_b_zero;
+    mul_sat_s1  <= mul_a_sat | mul_b_sat;
+    mul_exp_s1  <= mul_exp_sum;
+  end
+
+  // stage 2: sum of partial products
+  wire [PROD_W-1:0] mul_cross = {{HALF_W{1'b0}}, mul_hl_s1, {HALF_W{1'b0}}} +
+      {{HALF_W{1'b0}}, mul_lh_s1, {HALF_W{1'b0}}};
+  wire [PROD_W-1:0] mul_prod = {mul_hh_s1, mul_ll_s1} + mul_cross;
+
+  reg [PROD_W-1:0] mul_prod_s2;
+  reg mul_sign_s2;
+  reg mul_zero_s2;
+  reg mul_sat_s2;
+  reg signed [CALC_W-1:0] mul_exp_s2;
+
+  always @(posedge clk) begin
+    mul_prod_s2 <= mul_prod;
+    mul_sign_s2 <= mul_sign_s1;
+    mul_zero_s2 <= mul_zero_s1;
+    mul_sat_s2  <= mul_sat_s1;
+    mul_exp_s2  <= mul_exp_s1;
+  end
+
+  // stage 3: normalize and round
+  wire mul_top = mul_prod_s2[PROD_W-1];
+  wire [MANT_W-1:0] mul_mant = mul_top ? mul_prod_s2[PROD_W-1:MANT_W] : mul_prod_s2[PROD_W-2:MANT_W-1];
+  wire mul_guard = mul_top ? mul_prod_s2[MANT_W-1] : mul_prod_s2[MANT_W-2];
+  wire mul_sticky = mul_top ? |mul_prod_s2[MANT_W-2:0] : |mul_prod_s2[MANT_W-3:0];
+  wire mul_round_up = mul_guard & (mul_sticky | mul_mant[0]);
+  wire [MANT_W:0] mul_mant_rnd = {1'b0, mul_mant} + {{MANT_W{1'b0}}, mul_round_up};
+  wire signed [CALC_W-1:0] mul_exp_rnd = mul_exp_s2 + $signed(
+      {{(CALC_W - 1) {1'b0}}, mul_top}
+  ) + $signed(
+      {{(CALC_W - 1) {1'b0}}, mul_mant_rnd[MANT_W]}
+  );
+
+  reg [UST_WIDE_W-1:0] mul_y_s3;
+
+  always @(posedge clk) begin
+    if (mul_zero_s2) begin
+      mul_y_s3 <= UST_WIDE_ZERO;
+    end else if (mul_sat_s2 || mul_exp_rnd > EXP_MAX) begin
+      mul_y_s3 <= {mul_sign_s2, EXP_SAT, {UST_WIDE_FRAC_W{1'b0}}};
+    end else if (mul_exp_rnd < EXP_MIN) begin
+      mul_y_s3 <= UST_WIDE_ZERO;
+    end else begin
+      mul_y_s3 <= {mul_sign_s2, mul_exp_rnd[UST_EXP_W-1:0], mul_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+    end
+  end
+
+  assign y = mul_y_s3;
+
+endmodule

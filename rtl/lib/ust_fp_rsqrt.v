@@ -1,0 +1,224 @@
+module ust_fp_rsqrt (
+    clk,
+    a,
+    y
+);
+
+  // the shared constants are mostly unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam INDEX_W = 8;
+  localparam T_W = UST_WIDE_FRAC_W + 1 - INDEX_W;
+  localparam T_HALF_W = T_W / 2;
+  localparam C0_W = 32;
+  localparam C1_W = 23;
+  localparam C2_W = 16;
+  localparam INNER_W = C1_W + 1;
+  localparam PART_W = INNER_W + T_HALF_W + 1;
+  localparam SUM_W = C0_W + T_W;
+  localparam CALC_W = UST_EXP_W + 2;
+  localparam DELAY = UST_RSQRT_LAT - 6;
+  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam signed [CALC_W-1:0] BIAS = UST_EXP_BIAS;
+  localparam signed [CALC_W-1:0] RESULT_BASE = UST_EXP_BIAS - 1;
+
+  input clk;
+  input [UST_WIDE_W-1:0] a;
+  output [UST_WIDE_W-1:0] y;
+
+  // operand fields
+  wire rsqrt_sign = a[SIGN_BIT];
+  wire [UST_EXP_W-1:0] rsqrt_exp = a[SIGN_BIT-1:EXP_LSB];
+  wire [UST_WIDE_FRAC_W-1:0] rsqrt_frac = a[EXP_LSB-1:0];
+  wire rsqrt_nonpos = rsqrt_sign | (rsqrt_exp == EXP_ZERO);
+  wire rsqrt_sat = (rsqrt_exp == EXP_SAT);
+
+  // x = M 2^(2k) with M in [1, 4), so 1/sqrt(x) = 1/sqrt(M) 2^-k
+  wire signed [CALC_W-1:0] rsqrt_unbiased = $signed({2'b00, rsqrt_exp}) - BIAS;
+  wire signed [CALC_W-1:0] rsqrt_half = rsqrt_unbiased >>> 1;
+  wire [INDEX_W-1:0] rsqrt_index = {~rsqrt_exp[0], rsqrt_frac[UST_WIDE_FRAC_W-1:T_W]};
+
+  wire [C0_W-1:0] rsqrt_c0;
+  wire [C1_W-1:0] rsqrt_c1;
+  wire [C2_W-1:0] rsqrt_c2;
+
+  ust_fp_rsqrt_table u_table (
+      .index(rsqrt_index),
+      .c0   (rsqrt_c0),
+      .c1   (rsqrt_c1),
+      .c2   (rsqrt_c2)
+  );
+
+  // stage 1: table
+  reg [C0_W-1:0] rsqrt_c0_s1;
+  reg signed [C1_W-1:0] rsqrt_c1_s1;
+  reg signed [C2_W-1:0] rsqrt_c2_s1;
+  reg [T_W-1:0] rsqrt_t_s1;
+  reg signed [CALC_W-1:0] rsqrt_exp_s1;
+  reg rsqrt_nonpos_s1;
+  reg rsqrt_sat_s1;
+
+  always @(posedge clk) begin
+    rsqrt_c0_s1 <= rsqrt_c0;
+    rsqrt_c1_s1 <= rsqrt_c1;
+    rsqrt_c2_s1 <= rsqrt_c2;
+    rsqrt_t_s1 <= rsqrt_frac[T_W-1:0];
+    rsqrt_exp_s1 <= RESULT_BASE - rsqrt_half;
+    rsqrt_nonpos_s1 <= rsqrt_nonpos;
+    rsqrt_sat_s1 <= rsqrt_sat;
+  end
+
+  // stage 2: c2 t
+  // The low product bits here and in stage 5 are dropped, which floors the result as the table
+  // generator assumes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [C2_W+T_W:0] rsqrt_quad_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [C0_W-1:0] rsqrt_c0_s2;
+  reg signed [C1_W-1:0] rsqrt_c1_s2;
+  reg [T_W-1:0] rsqrt_t_s2;
+  reg signed [CALC_W-1:0] rsqrt_exp_s2;
+  reg rsqrt_nonpos_s2;
+  reg rsqrt_sat_s2;
+
+  always @(posedge clk) begin
+    rsqrt_quad_s2 <= rsqrt_c2_s1 * $signed({1'b0, rsqrt_t_s1});
+    rsqrt_c0_s2 <= rsqrt_c0_s1;
+    rsqrt_c1_s2 <= rsqrt_c1_s1;
+    rsqrt_t_s2 <= rsqrt_t_s1;
+    rsqrt_exp_s2 <= rsqrt_exp_s1;
+    rsqrt_nonpos_s2 <= rsqrt_nonpos_s1;
+    rsqrt_sat_s2 <= rsqrt_sat_s1;
+  end
+
+  // stage 3: c1 + c2 t
+  wire signed [INNER_W-1:0] rsqrt_quad_top = {
+    {(INNER_W - C2_W - 1) {rsqrt_quad_s2[C2_W+T_W]}}, rsqrt_quad_s2[C2_W+T_W:T_W]
+  };
+
+  reg signed [INNER_W-1:0] rsqrt_inner_s3;
+  reg [C0_W-1:0] rsqrt_c0_s3;
+  reg [T_W-1:0] rsqrt_t_s3;
+  reg signed [CALC_W-1:0] rsqrt_exp_s3;
+  reg rsqrt_nonpos_s3;
+  reg rsqrt_sat_s3;
+
+  always @(posedge clk) begin
+    rsqrt_inner_s3 <= rsqrt_c1_s2 + rsqrt_quad_top;
+    rsqrt_c0_s3 <= rsqrt_c0_s2;
+    rsqrt_t_s3 <= rsqrt_t_s2;
+    rsqrt_exp_s3 <= rsqrt_exp_s2;
+    rsqrt_nonpos_s3 <= rsqrt_nonpos_s2;
+    rsqrt_sat_s3 <= rsqrt_sat_s2;
+  end
+
+  // stage 4: (c1 + c2 t) t in two halves of t
+  reg signed [PART_W-1:0] rsqrt_part_hi_s4;
+  reg signed [PART_W-1:0] rsqrt_part_lo_s4;
+  reg [C0_W-1:0] rsqrt_c0_s4;
+  reg signed [CALC_W-1:0] rsqrt_exp_s4;
+  reg rsqrt_nonpos_s4;
+  reg rsqrt_sat_s4;
+
+  always @(posedge clk) begin
+    rsqrt_part_hi_s4 <= rsqrt_inner_s3 * $signed({1'b0, rsqrt_t_s3[T_W-1:T_HALF_W]});
+    rsqrt_part_lo_s4 <= rsqrt_inner_s3 * $signed({1'b0, rsqrt_t_s3[T_HALF_W-1:0]});
+    rsqrt_c0_s4 <= rsqrt_c0_s3;
+    rsqrt_exp_s4 <= rsqrt_exp_s3;
+    rsqrt_nonpos_s4 <= rsqrt_nonpos_s3;
+    rsqrt_sat_s4 <= rsqrt_sat_s3;
+  end
+
+  // stage 5: c0 + (c1 + c2 t) t
+  wire signed [SUM_W-1:0] rsqrt_part_hi = {
+    {(SUM_W - PART_W - T_HALF_W) {rsqrt_part_hi_s4[PART_W-1]}}, rsqrt_part_hi_s4, {T_HALF_W{1'b0}}
+  };
+  wire signed [SUM_W-1:0] rsqrt_part_lo = {
+    {(SUM_W - PART_W) {rsqrt_part_lo_s4[PART_W-1]}}, rsqrt_part_lo_s4
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] rsqrt_sum = $signed(
+      {rsqrt_c0_s4, {T_W{1'b0}}}
+  ) + rsqrt_part_hi + rsqrt_part_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [C0_W-1:0] rsqrt_value_s5;
+  reg signed [CALC_W-1:0] rsqrt_exp_s5;
+  reg rsqrt_nonpos_s5;
+  reg rsqrt_sat_s5;
+
+  always @(posedge clk) begin
+    rsqrt_value_s5 <= rsqrt_sum[SUM_W-1:T_W];
+    rsqrt_exp_s5 <= rsqrt_exp_s4;
+    rsqrt_nonpos_s5 <= rsqrt_nonpos_s4;
+    rsqrt_sat_s5 <= rsqrt_sat_s4;
+  end
+
+  // stage 6: normalize and round, the value lies near [2^29, 2^30]
+  wire rsqrt_top = rsqrt_value_s5[C0_W-2];
+  wire rsqrt_mid = rsqrt_value_s5[C0_W-3];
+  reg [MANT_W-1:0] rsqrt_mant;
+  reg rsqrt_guard;
+  reg rsqrt_sticky;
+  reg signed [CALC_W-1:0] rsqrt_exp_norm;
+
+  always @(*) begin
+    if (rsqrt_top) begin
+      rsqrt_mant = rsqrt_value_s5[C0_W-2:C0_W-1-MANT_W];
+      rsqrt_guard = rsqrt_value_s5[C0_W-2-MANT_W];
+      rsqrt_sticky = |rsqrt_value_s5[C0_W-3-MANT_W:0];
+      rsqrt_exp_norm = rsqrt_exp_s5 + 1;
+    end else if (rsqrt_mid) begin
+      rsqrt_mant = rsqrt_value_s5[C0_W-3:C0_W-2-MANT_W];
+      rsqrt_guard = rsqrt_value_s5[C0_W-3-MANT_W];
+      rsqrt_sticky = |rsqrt_value_s5[C0_W-4-MANT_W:0];
+      rsqrt_exp_norm = rsqrt_exp_s5;
+    end else begin
+      rsqrt_mant = rsqrt_value_s5[C0_W-4:C0_W-3-MANT_W];
+      rsqrt_guard = rsqrt_value_s5[C0_W-4-MANT_W];
+      rsqrt_sticky = |rsqrt_value_s5[C0_W-5-MANT_W:0];
+      rsqrt_exp_norm = rsqrt_exp_s5 - 1;
+    end
+  end
+
+  wire rsqrt_round_up = rsqrt_guard & (rsqrt_sticky | rsqrt_mant[0]);
+  wire [MANT_W:0] rsqrt_mant_rnd = {1'b0, rsqrt_mant} + {{MANT_W{1'b0}}, rsqrt_round_up};
+  // the result exponent always lies between 62 and 191, so its top bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CALC_W-1:0] rsqrt_exp_rnd = rsqrt_exp_norm + $signed(
+      {{(CALC_W - 1) {1'b0}}, rsqrt_mant_rnd[MANT_W]}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [UST_WIDE_W-1:0] rsqrt_y_s6;
+
+  always @(posedge clk) begin
+    if (rsqrt_nonpos_s5) begin
+      rsqrt_y_s6 <= UST_WIDE_SAT;
+    end else if (rsqrt_sat_s5) begin
+      rsqrt_y_s6 <= UST_WIDE_ZERO;
+    end else begin
+      rsqrt_y_s6 <= {1'b0, rsqrt_exp_rnd[UST_EXP_W-1:0], rsqrt_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+    end
+  end
+
+  // output delay to the fixed latency
+  reg [UST_WIDE_W-1:0] rsqrt_delay_s12[0:DELAY-1];
+  integer i;
+
+  always @(posedge clk) begin
+    rsqrt_delay_s12[0] <= rsqrt_y_s6;
+    for (i = 1; i < DELAY; i = i + 1) begin
+      rsqrt_delay_s12[i] <= rsqrt_delay_s12[i-1];
+    end
+  end
+
+  assign y = rsqrt_delay_s12[DELAY-1];
+
+endmodule
