@@ -1,4 +1,3 @@
 `verilator_config
-// the shared include files are read by every module, which uses only some of their constants
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*"
-lint_off -rule UNUSEDPARAM -file "*rtl/build/*"
+// every module reads the shared include files and uses only some of their constants
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'UST_*"

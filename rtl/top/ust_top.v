@@ -140,7 +140,10 @@ module ust_top (
   wire [UST_DIM_W-1:0] ctl_job_n;
   wire [UST_WIDE_W-1:0] ctl_job_p;
   wire [UST_WIDE_W-1:0] ctl_job_thr;
+  // the sequencer alone reads the iteration limit
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [UST_ITER_W-1:0] ctl_job_iters;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [UST_ITER_W-1:0] ctl_job_rounds;
   wire [3*UST_K_MAX-1:0] ctl_user_nrx;
   wire [2*UST_K_MAX-1:0] ctl_user_nstr;
@@ -149,7 +152,10 @@ module ust_top (
   wire [UST_WIDE_W*UST_K_MAX-1:0] ctl_user_alpha;
   wire [UST_WIDE_W*UST_K_MAX-1:0] ctl_user_sigma2;
   wire [UST_USER_W*UST_L_MAX-1:0] ctl_layer_user;
+  // no unit of this build needs the row map yet
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [UST_USER_W*UST_N_MAX-1:0] ctl_row_user;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] ctl_phase;
 
   // dma commands
