@@ -1,0 +1,70 @@
+module ust_pwr_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic ctl_pwr_start,
+    input logic ctl_pwr_scale_start,
+    input logic pwr_done,
+    input logic pwr_scale_done,
+    input logic pwr_chol_start,
+    input logic [1:0] pwr_chol_slot,
+    input logic chol_ready,
+    input logic chol_done,
+    input logic [1:0] chol_done_slot,
+    input logic pwr_inc_valid,
+    input logic [1:0] pwr_inc,
+    input logic [3:0] pwr_state
+);
+
+  logic search_active;
+  logic scale_active;
+  logic [3:0] slot_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_active <= 1'b0;
+      scale_active <= 1'b0;
+      slot_busy <= 4'd0;
+    end else begin
+      if (ctl_pwr_start) search_active <= 1'b1;
+      else if (pwr_done) search_active <= 1'b0;
+      if (ctl_pwr_scale_start) scale_active <= 1'b1;
+      else if (pwr_scale_done) scale_active <= 1'b0;
+      for (int slot = 0; slot < 4; slot++) begin
+        if (pwr_chol_start && pwr_chol_slot == 2'(slot)) slot_busy[slot] <= 1'b1;
+        else if (chol_done && chol_done_slot == 2'(slot)) slot_busy[slot] <= 1'b0;
+      end
+    end
+  end
+
+  // commands
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_pwr_start || ctl_pwr_scale_start) |-> (pwr_state == 4'd0 && !search_active &&
+      !scale_active));
+  a_start_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ctl_pwr_start && ctl_pwr_scale_start));
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_done |-> search_active);
+  a_scale_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_scale_done |-> scale_active);
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_done |=> !pwr_done);
+  a_scale_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_scale_done |=> !pwr_scale_done);
+
+  // probe handshake and slot ownership
+  a_probe_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_chol_start |-> chol_ready);
+  a_probe_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_chol_start |-> search_active);
+  a_probe_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_chol_start |-> !slot_busy[pwr_chol_slot]);
+  a_probe_not_incumbent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_chol_start && pwr_inc_valid |-> pwr_chol_slot != pwr_inc);
+  a_done_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) chol_done |-> slot_busy[chol_done_slot]);
+  a_search_done_idle_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_done |-> slot_busy == 4'd0);
+
+endmodule

@@ -1,0 +1,451 @@
+"""ust_pwr against a Python model of the multiplier search, with ust_chol emulated in float64."""
+
+import math
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+import ust_fp
+
+CLOCK_NS = 2.5
+PIVOT_REL = 2.0 ** -14
+P16 = 0x4780_0000
+# bounds go through a handful of rounded products and three reciprocal square roots
+BOUND_RTOL = 2.0 ** -16
+SCALE_RTOL = 2.0 ** -18
+WATCHDOG = 200_000
+
+
+def wf(bits):
+    return ust_fp.wide_to_float(bits)
+
+
+def w(x):
+    return ust_fp.float_to_wide(float(x))
+
+
+def le(a_bits, b_bits):
+    return wf(a_bits) <= wf(b_bits)
+
+
+class CholEmulator:
+    """Float64 stand-in for ust_chol: A = B + mu I, relative pivot rule, norms of Y and X."""
+
+    def __init__(self, b_mat, d_mat):
+        self.b = np.array(b_mat, dtype=complex)
+        self.d = np.array(d_mat, dtype=complex)
+        self.size = self.b.shape[0]
+        diag = self.b.diagonal().real
+        self.trace = w(diag.sum())
+        self.max_diag = w(diag.max())
+        self.dnorm = w(np.sum(np.abs(self.d) ** 2))
+        self.cache = {}
+
+    def solve(self, mu_bits):
+        if mu_bits in self.cache:
+            return self.cache[mu_bits]
+        mu = wf(mu_bits)
+        a = self.b + mu * np.eye(self.size)
+        start = a.diagonal().real.copy()
+        work = a.copy()
+        low = np.zeros_like(work)
+        fail_row = None
+        for k in range(self.size):
+            pivot = work[k, k].real
+            if pivot <= PIVOT_REL * start[k]:
+                fail_row = k
+                break
+            root = math.sqrt(pivot)
+            low[k:, k] = work[k:, k] / root
+            work[k + 1:, k + 1:] -= np.outer(low[k + 1:, k], low[k + 1:, k].conj())
+        diag_b = self.b.diagonal().real
+        if fail_row is None:
+            y = np.linalg.solve(low, self.d)
+            x = np.linalg.solve(low.conj().T, y)
+            with np.errstate(over="ignore"):
+                ynorm = float(np.sum(np.abs(y) ** 2))
+                xnorm = float(np.sum(np.abs(x) ** 2))
+            ynorm_bits = w(ynorm) if math.isfinite(ynorm) else ust_fp.WIDE_SAT
+            xnorm_bits = w(xnorm) if math.isfinite(xnorm) else ust_fp.WIDE_SAT
+            infeasible = ust_fp.is_sat(ynorm_bits) or ust_fp.is_sat(xnorm_bits)
+            result = dict(ynorm=ynorm_bits, xnorm=xnorm_bits, infeasible=infeasible,
+                          pivot_fail=False, min_diag=w(diag_b.min()))
+        else:
+            result = dict(ynorm=ust_fp.WIDE_ONE, xnorm=ust_fp.WIDE_ONE, infeasible=True,
+                          pivot_fail=True, min_diag=w(diag_b[:fail_row + 1].min()))
+        self.cache[mu_bits] = result
+        return result
+
+
+class CholPort:
+    """Drives the ust_chol side of the probe interface with a delay per probe."""
+
+    def __init__(self, dut, chol, rng, max_inflight, delay):
+        self.dut = dut
+        self.chol = chol
+        self.rng = rng
+        self.max_inflight = max_inflight
+        self.delay = delay
+        self.inflight = {}
+        self.started = []
+        self.cycle = 0
+        self.errors = []
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            finished = [s for s, (t, _) in self.inflight.items() if t <= self.cycle]
+            if finished:
+                slot = self.rng.choice(finished)
+                _, res = self.inflight.pop(slot)
+                dut.chol_done.value = 1
+                dut.chol_done_slot.value = slot
+                dut.chol_ynorm.value = res["ynorm"]
+                dut.chol_xnorm.value = res["xnorm"]
+                dut.chol_infeasible.value = int(res["infeasible"])
+                dut.chol_pivot_fail.value = int(res["pivot_fail"])
+                dut.chol_min_diag.value = res["min_diag"]
+            else:
+                dut.chol_done.value = 0
+                dut.chol_ynorm.value = self.rng.getrandbits(32)
+                dut.chol_xnorm.value = self.rng.getrandbits(32)
+            dut.chol_ready.value = int(len(self.inflight) < self.max_inflight)
+            await ReadOnly()
+            if int(dut.pwr_chol_start.value):
+                slot = int(dut.pwr_chol_slot.value)
+                mu = int(dut.pwr_chol_mu.value)
+                if slot in self.inflight:
+                    self.errors.append(f"probe started into busy slot {slot}")
+                finish = self.cycle + self.rng.randint(*self.delay)
+                self.inflight[slot] = (finish, self.chol.solve(mu))
+                self.started.append((slot, mu))
+
+
+def bounds_reference(p_bits, chol, probe0, p0_bits):
+    """Initial bracket in float64 from the probe 0 outputs."""
+    p = wf(p_bits)
+    dnorm = wf(chol.dnorm)
+    trace = wf(chol.trace)
+    mu_hi = dnorm / (4.0 * p)
+    if probe0["feasible"]:
+        p0 = wf(p0_bits)
+        lowered = trace * (math.sqrt(p0 / p) - 1.0)
+        if 0.0 < lowered < mu_hi:
+            mu_hi = lowered
+        mu_lo = (p0 - p) / (2.0 * wf(probe0["xnorm"]))
+    else:
+        mu_hi = max(mu_hi, 2.0 ** -13 * wf(chol.max_diag))
+        if probe0["pivot_fail"]:
+            mu_lo = 2.0 ** -14 * wf(probe0["min_diag"])
+        else:
+            mu_lo = 2.0 ** -24 * trace
+    return min(mu_lo, mu_hi), mu_hi
+
+
+def evaluate(p_bits, chol, mu_bits):
+    res = chol.solve(mu_bits)
+    p_mu = ust_fp.wide_sub(res["ynorm"], ust_fp.wide_mul(mu_bits, res["xnorm"]))
+    p16 = ust_fp.wide_mul(p_bits, P16)
+    feasible = (not res["infeasible"] and not ust_fp.is_sat(p_mu)
+                and not wf(res["ynorm"]) > wf(p16))
+    return dict(res, feasible=feasible, ok=feasible and le(p_mu, p_bits), p=p_mu)
+
+
+def search_reference(p_bits, rounds, chol, lo_bits, hi_bits):
+    """Rounds and final probe from a given bracket, on the wide bit patterns."""
+    probes = []
+    hi_initial = True
+    a, b = lo_bits, hi_bits
+    for _ in range(rounds):
+        span = b - a
+        points = [a + (q * span) // 4 for q in (1, 2, 3)]
+        probes.append(points)
+        oks = [evaluate(p_bits, chol, mu)["ok"] for mu in points]
+        for q in range(3):
+            if oks[q]:
+                a, b = (a if q == 0 else points[q - 1]), points[q]
+                hi_initial = False
+                break
+        else:
+            a = points[2]
+    fail = False
+    if hi_initial:
+        probes.append([b])
+        fail = not evaluate(p_bits, chol, b)["feasible"]
+    return dict(probes=probes, mu=b, fail=fail)
+
+
+async def reset(dut):
+    dut.rst_n.value = 0
+    for name in ("ctl_pwr_start", "ctl_pwr_scale_start", "ctl_pwr_scale_force", "chol_ready",
+                 "chol_done", "chol_done_slot", "chol_infeasible", "chol_pivot_fail"):
+        getattr(dut, name).value = 0
+    for name in ("mac_pv", "chol_ynorm", "chol_xnorm", "chol_min_diag"):
+        getattr(dut, name).value = 0
+    dut.ctl_job_rounds.value = 1
+    dut.ctl_job_p.value = ust_fp.WIDE_ONE
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+
+def start_clock(dut):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+
+
+async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 120)):
+    """One search against the model; returns the checked outcome."""
+    dut.ctl_job_p.value = p_bits
+    dut.ctl_job_rounds.value = rounds
+    dut.chol_trace.value = chol.trace
+    dut.chol_max_diag.value = chol.max_diag
+    dut.chol_dnorm.value = chol.dnorm
+    port = CholPort(dut, chol, rng, max_inflight, delay)
+    task = cocotb.start_soon(port.run())
+    await FallingEdge(dut.clk)
+    dut.ctl_pwr_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.ctl_pwr_start.value = 0
+    bracket = None
+    for _ in range(WATCHDOG):
+        await RisingEdge(dut.clk)
+        if bracket is None and len(port.started) >= 2:
+            bracket = (int(dut.pwr_lo.value), int(dut.pwr_hi.value))
+        if int(dut.pwr_done.value):
+            break
+    else:
+        raise AssertionError("watchdog: pwr_done never came")
+    await FallingEdge(dut.clk)
+    task.cancel()
+    assert not port.errors, port.errors
+    mu = int(dut.pwr_mu.value)
+    out = dict(mu=mu, slot=int(dut.pwr_x_slot.value), mu0_inf=int(dut.pwr_mu0_infeasible.value),
+               fail=int(dut.pwr_search_fail.value), started=port.started, bracket=bracket)
+
+    # probe 0
+    assert port.started[0][1] == 0, "probe 0 not at mu = 0"
+    probe0 = evaluate(p_bits, chol, 0)
+    if probe0["ok"]:
+        assert len(port.started) == 1, "rounds ran although mu = 0 met the budget"
+        assert mu == 0 and out["slot"] == port.started[0][0]
+        assert out["mu0_inf"] == 0 and out["fail"] == 0
+        out["ref"] = None
+        return out
+    assert out["mu0_inf"] == int(not probe0["feasible"])
+
+    # bracket against float64, then every probe and the outcome on the patterns
+    ref_lo, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
+    lo_bits, hi_bits = bracket
+    for name, got, want in (("mu_lo", lo_bits, ref_lo), ("mu_hi", hi_bits, ref_hi)):
+        got_f = wf(got)
+        assert abs(got_f - want) <= BOUND_RTOL * abs(want), f"{name} {got_f} vs {want}"
+    ref = search_reference(p_bits, rounds, chol, lo_bits, hi_bits)
+    got_probes = [mu for _, mu in port.started[1:]]
+    want_probes = [mu for group in ref["probes"] for mu in group]
+    assert len(got_probes) == len(want_probes), (got_probes, want_probes)
+    index = 0
+    incumbent = None
+    for group in ref["probes"]:
+        got_group = port.started[1 + index:1 + index + len(group)]
+        index += len(group)
+        assert sorted(mu for _, mu in got_group) == sorted(group), (got_group, group)
+        slots = [slot for slot, _ in got_group]
+        assert len(set(slots)) == len(slots), f"probes of one round share a slot: {slots}"
+        if incumbent is not None:
+            assert incumbent not in slots, "probe started into the incumbent slot"
+        for slot, mu_probe in got_group:
+            if evaluate(p_bits, chol, mu_probe)["ok"] and mu_probe == min(
+                    m for s, m in got_group if evaluate(p_bits, chol, m)["ok"]):
+                incumbent = slot
+    assert mu == ref["mu"], f"mu {mu:#x} vs model {ref['mu']:#x}"
+    assert out["fail"] == int(ref["fail"])
+    last_in_slot = {}
+    for slot, mu_probe in port.started:
+        last_in_slot[slot] = mu_probe
+    assert last_in_slot.get(out["slot"]) == mu, "pwr_x_slot does not hold the probe at mu"
+    out["ref"] = ref
+    return out
+
+
+def random_problem(rng, size, cols, spread_db=0.0, dup=None):
+    g = (rng.standard_normal((size, cols)) + 1j * rng.standard_normal((size, cols))) / math.sqrt(2)
+    g *= (10 ** (-spread_db / 20 * np.linspace(0, 1, size)))[:, None]
+    if dup is not None:
+        g[dup[1]] = g[dup[0]]
+    b = g @ g.conj().T
+    d = np.tril(rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size))) * 0.3
+    d[np.diag_indices(size)] = np.abs(d.diagonal()) + 1.0
+    return b, d
+
+
+def p_at_zero(chol):
+    res = chol.solve(0)
+    return wf(res["ynorm"])
+
+
+async def setup(dut):
+    start_clock(dut)
+    await reset(dut)
+
+
+@cocotb.test()
+async def test_inactive(dut):
+    """p(0) within the budget: mu = 0 and no rounds."""
+    await setup(dut)
+    rng = np.random.default_rng(11)
+    chol = CholEmulator(*random_problem(rng, 6, 16))
+    out = await run_search(dut, chol, w(p_at_zero(chol) * 1.5), 6, random.Random(1))
+    assert out["mu"] == 0
+    # p(0) exactly at the budget meets it
+    out = await run_search(dut, chol, chol.solve(0)["ynorm"], 6, random.Random(2))
+    assert out["mu"] == 0
+
+
+@cocotb.test()
+async def test_active(dut):
+    """Constraint active with the rounds 1, 6 and 10, three probes in flight."""
+    await setup(dut)
+    rng = np.random.default_rng(12)
+    for rounds, factor, size in ((6, 0.3, 8), (1, 0.3, 4), (10, 0.3, 16), (6, 0.95, 8),
+                                 (10, 0.02, 6), (6, 0.6, 3)):
+        chol = CholEmulator(*random_problem(rng, size, 24, spread_db=40))
+        out = await run_search(dut, chol, w(p_at_zero(chol) * factor), rounds, random.Random(rounds))
+        assert out["mu"] > 0 and out["fail"] == 0
+        dut._log.info(f"rounds {rounds} factor {factor}: mu {wf(out['mu']):.6g}")
+
+
+@cocotb.test()
+async def test_one_at_a_time(dut):
+    """A solver that takes one probe at a time."""
+    await setup(dut)
+    rng = np.random.default_rng(13)
+    chol = CholEmulator(*random_problem(rng, 8, 16))
+    out = await run_search(dut, chol, w(p_at_zero(chol) * 0.5), 6, random.Random(5),
+                           max_inflight=1, delay=(60, 60))
+    assert out["mu"] > 0
+
+
+@cocotb.test()
+async def test_identical_channels(dut):
+    """Probe 0 fails a pivot: min-diagonal lower bound and the raised upper bound."""
+    await setup(dut)
+    rng = np.random.default_rng(14)
+    b, d = random_problem(rng, 6, 16, dup=(1, 4))
+    chol = CholEmulator(b, d)
+    assert chol.solve(0)["pivot_fail"]
+    # a small D keeps ||D||^2 / 4P below the raised bound
+    chol = CholEmulator(b, d * 1e-3)
+    out = await run_search(dut, chol, w(1.0), 6, random.Random(7))
+    assert out["mu0_inf"] == 1
+    ref_hi = 2.0 ** -13 * wf(chol.max_diag)
+    assert wf(chol.dnorm) / 4.0 < ref_hi, "case does not reach the raised upper bound"
+
+
+@cocotb.test()
+async def test_saturated_norm(dut):
+    """||X_0||^2 saturates at mu = 0: lower bound 2^-24 tr(B)."""
+    await setup(dut)
+    rng = np.random.default_rng(15)
+    b, d = random_problem(rng, 4, 4)
+    evals, vecs = np.linalg.eigh(b)
+    evals[0] = evals[-1] * 2e-4
+    b = (vecs * evals) @ vecs.conj().T * 1e-21
+    chol = CholEmulator(b, d)
+    res = chol.solve(0)
+    assert ust_fp.is_sat(res["xnorm"]) and not res["pivot_fail"], res
+    out = await run_search(dut, chol, w(wf(res["ynorm"])), 6, random.Random(8))
+    assert out["mu0_inf"] == 1
+
+
+@cocotb.test()
+async def test_y_above_budget(dut):
+    """||Y||^2 > 2^16 P at mu = 0 makes probe 0 infeasible."""
+    await setup(dut)
+    rng = np.random.default_rng(16)
+    chol = CholEmulator(*random_problem(rng, 6, 12))
+    p0 = p_at_zero(chol)
+    out = await run_search(dut, chol, w(p0 * 2.0 ** -17), 6, random.Random(9))
+    assert out["mu0_inf"] == 1 and out["fail"] == 0
+
+
+@cocotb.test()
+async def test_search_fail(dut):
+    """No probe is feasible: SEARCH_FAIL after the final probe at mu_hi."""
+    await setup(dut)
+    rng = np.random.default_rng(17)
+    b, d = random_problem(rng, 5, 12)
+    # an indefinite block with a positive diagonal fails its pivot below mu = 1e3
+    b[3:, 3:] += 1e3 * np.array([[1.0, 2.0], [2.0, 1.0]])
+    chol = CholEmulator(b, d)
+    out = await run_search(dut, chol, w(1.0), 3, random.Random(10))
+    assert out["fail"] == 1 and out["mu0_inf"] == 1
+
+
+async def run_scale(dut, p_bits, pv_bits, force):
+    dut.ctl_job_p.value = p_bits
+    await FallingEdge(dut.clk)
+    dut.mac_pv.value = pv_bits
+    dut.ctl_pwr_scale_force.value = int(force)
+    dut.ctl_pwr_scale_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.ctl_pwr_scale_start.value = 0
+    dut.mac_pv.value = 0
+    for _ in range(1000):
+        await RisingEdge(dut.clk)
+        if int(dut.pwr_scale_done.value):
+            break
+    else:
+        raise AssertionError("watchdog: pwr_scale_done never came")
+    await FallingEdge(dut.clk)
+    return int(dut.pwr_scale_run.value), int(dut.pwr_scale.value)
+
+
+@cocotb.test()
+async def test_scale(dut):
+    """Scale check: force, over budget, under budget and p = 0."""
+    await setup(dut)
+    cases = [(3.0, 12.5, False), (3.0, 1.25, False), (3.0, 1.25, True), (3.0, 0.0, True),
+             (3.0, 0.0, False), (1e-30, 7e20, False), (5e12, 5e12, False), (2.0, 2.0, True)]
+    for p, pv, force in cases:
+        run, scale = await run_scale(dut, w(p), w(pv), force)
+        want_run = pv > 0 and (force or pv > p)
+        assert run == int(want_run), (p, pv, force, run)
+        if want_run:
+            want = math.sqrt(p / pv)
+            assert abs(wf(scale) - want) <= SCALE_RTOL * want, (p, pv, wf(scale), want)
+
+
+@cocotb.test()
+async def test_reset_in_search(dut):
+    """Reset with probes in flight, then a whole search from a clean start."""
+    await setup(dut)
+    rng = np.random.default_rng(18)
+    chol = CholEmulator(*random_problem(rng, 8, 16))
+    p_bits = w(p_at_zero(chol) * 0.4)
+    dut.ctl_job_p.value = p_bits
+    dut.ctl_job_rounds.value = 6
+    dut.chol_trace.value = chol.trace
+    dut.chol_max_diag.value = chol.max_diag
+    dut.chol_dnorm.value = chol.dnorm
+    port = CholPort(dut, chol, random.Random(3), 3, (40, 120))
+    task = cocotb.start_soon(port.run())
+    await FallingEdge(dut.clk)
+    dut.ctl_pwr_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.ctl_pwr_start.value = 0
+    while len(port.started) < 3:
+        await RisingEdge(dut.clk)
+    task.cancel()
+    await FallingEdge(dut.clk)
+    dut.chol_done.value = 0
+    dut.chol_ready.value = 0
+    await reset(dut)
+    assert int(dut.pwr_chol_start.value) == 0 and int(dut.pwr_done.value) == 0
+    out = await run_search(dut, chol, p_bits, 6, random.Random(4))
+    assert out["mu"] > 0

@@ -1,0 +1,98 @@
+module ust_user_lane #(
+    parameter TAG_W = 6
+) (
+    clk,
+    rst_n,
+    lane_issue,
+    lane_a,
+    lane_b,
+    lane_tag,
+    lane_read_tag,
+    lane_acc,
+    lane_wb,
+    lane_wb_tag,
+    lane_wb_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // only the widths and latencies are used here
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CW = UST_CWIDE_W;
+
+  input clk;
+  input rst_n;
+  input lane_issue;
+  input [CW-1:0] lane_a;
+  input [CW-1:0] lane_b;
+  input [TAG_W-1:0] lane_tag;
+  output [TAG_W-1:0] lane_read_tag;
+  input [CW-1:0] lane_acc;
+  output lane_wb;
+  output [TAG_W-1:0] lane_wb_tag;
+  output [CW-1:0] lane_wb_data;
+
+  // product a conj(b)
+  reg mul_vld_s1;
+  reg [CW-1:0] mul_a_s1;
+  reg [CW-1:0] mul_b_s1;
+  reg [TAG_W-1:0] mul_tag_s1;
+  reg [UST_CMUL_LAT-1:0] mul_pipe;
+  reg [TAG_W*UST_CMUL_LAT-1:0] mul_tag_pipe;
+  wire [CW-1:0] mul_y;
+
+  // running sum, read back from the accumulator the product belongs to
+  reg sum_vld_s1;
+  reg [CW-1:0] sum_a_s1;
+  reg [CW-1:0] sum_b_s1;
+  reg [TAG_W-1:0] sum_tag_s1;
+  reg [UST_ADD_LAT-1:0] sum_pipe;
+  reg [TAG_W*UST_ADD_LAT-1:0] sum_tag_pipe;
+
+  wire lane_read = mul_pipe[UST_CMUL_LAT-1];
+  assign lane_read_tag = mul_tag_pipe[TAG_W*UST_CMUL_LAT-1-:TAG_W];
+  assign lane_wb = sum_pipe[UST_ADD_LAT-1];
+  assign lane_wb_tag = sum_tag_pipe[TAG_W*UST_ADD_LAT-1-:TAG_W];
+
+  ust_cmul u_cmul (
+      .clk(clk),
+      .a(mul_a_s1),
+      .b(mul_b_s1),
+      .conj_b(1'b1),
+      .y(mul_y)
+  );
+
+  ust_cadd u_cadd (
+      .clk(clk),
+      .a  (sum_a_s1),
+      .b  (sum_b_s1),
+      .y  (lane_wb_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_vld_s1 <= 1'b0;
+      mul_pipe   <= {UST_CMUL_LAT{1'b0}};
+      sum_vld_s1 <= 1'b0;
+      sum_pipe   <= {UST_ADD_LAT{1'b0}};
+    end else begin
+      mul_vld_s1 <= lane_issue;
+      mul_pipe   <= {mul_pipe[UST_CMUL_LAT-2:0], mul_vld_s1};
+      sum_vld_s1 <= lane_read;
+      sum_pipe   <= {sum_pipe[UST_ADD_LAT-2:0], sum_vld_s1};
+    end
+  end
+
+  always @(posedge clk) begin
+    mul_a_s1 <= lane_a;
+    mul_b_s1 <= lane_b;
+    mul_tag_s1 <= lane_tag;
+    mul_tag_pipe <= {mul_tag_pipe[TAG_W*(UST_CMUL_LAT-1)-1:0], mul_tag_s1};
+    sum_a_s1 <= lane_acc;
+    sum_b_s1 <= mul_y;
+    sum_tag_s1 <= lane_read_tag;
+    sum_tag_pipe <= {sum_tag_pipe[TAG_W*(UST_ADD_LAT-1)-1:0], sum_tag_s1};
+  end
+
+endmodule
