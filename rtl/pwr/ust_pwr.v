@@ -175,6 +175,8 @@ module ust_pwr (
     end
   endfunction
 
+  localparam [SLOT_W-1:0] SPARE_SLOT = {SLOT_W{1'b1}};
+
   reg [3:0] pwr_state;
   reg [4:0] pwr_step;
   reg [3:0] pwr_round;
@@ -486,6 +488,8 @@ module ust_pwr (
             pwr_inc_valid <= 1'b0;
             pwr_hi_initial <= 1'b1;
             slot_eval <= {SLOTS{1'b0}};
+            // no incumbent yet, so name the one slot that probe 0 and the rounds leave alone
+            pwr_x_slot <= SPARE_SLOT;
           end else if (ctl_pwr_scale_start) begin
             if (wide_pos(mac_pv) && (ctl_pwr_scale_force || wide_lt(ctl_job_p, mac_pv))) begin
               pwr_scale_go <= 1'b1;
@@ -550,9 +554,16 @@ module ust_pwr (
         end
         ST_DECIDE: begin
           pwr_round <= pwr_round + 4'd1;
-          if (slot_ok[slot_q1]) pwr_inc <= slot_q1;
-          else if (slot_ok[slot_q2]) pwr_inc <= slot_q2;
-          else if (slot_ok[slot_q3]) pwr_inc <= slot_q3;
+          if (slot_ok[slot_q1]) begin
+            pwr_inc <= slot_q1;
+            pwr_x_slot <= slot_q1;
+          end else if (slot_ok[slot_q2]) begin
+            pwr_inc <= slot_q2;
+            pwr_x_slot <= slot_q2;
+          end else if (slot_ok[slot_q3]) begin
+            pwr_inc <= slot_q3;
+            pwr_x_slot <= slot_q3;
+          end
           if (slot_ok[slot_q1] || slot_ok[slot_q2] || slot_ok[slot_q3]) begin
             pwr_inc_valid  <= 1'b1;
             pwr_hi_initial <= 1'b0;
