@@ -74,7 +74,8 @@ def check_rsqrt(table):
         index = (parity << 7) | (frac >> table.t_w)
         t = frac & ((1 << table.t_w) - 1)
         value = evaluate(coefs, index, t, table.t_w)
-        assert value.min() > 1 << (COEF_FRAC - 1) and value.max() <= 1 << COEF_FRAC
+        # the datapath normalizes by one fixed shift, so the value must stay inside (2^29, 2^30)
+        assert value.min() > 1 << (COEF_FRAC - 1) and value.max() < 1 << COEF_FRAC
         exact = 1 / np.sqrt((1 + frac / 2.0**23) * 2**parity)
         worst = max(worst, float(np.max(np.abs(value / 2.0**COEF_FRAC - exact))) * 2**24)
     return worst

@@ -160,32 +160,11 @@ module ust_fp_rsqrt (
     rsqrt_sat_s5 <= rsqrt_sat_s4;
   end
 
-  // stage 6: normalize and round, the value lies near [2^29, 2^30]
-  wire rsqrt_top = rsqrt_value_s5[C0_W-2];
-  wire rsqrt_mid = rsqrt_value_s5[C0_W-3];
-  reg [MANT_W-1:0] rsqrt_mant;
-  reg rsqrt_guard;
-  reg rsqrt_sticky;
-  reg signed [CALC_W-1:0] rsqrt_exp_norm;
-
-  always @(*) begin
-    if (rsqrt_top) begin
-      rsqrt_mant = rsqrt_value_s5[C0_W-2:C0_W-1-MANT_W];
-      rsqrt_guard = rsqrt_value_s5[C0_W-2-MANT_W];
-      rsqrt_sticky = |rsqrt_value_s5[C0_W-3-MANT_W:0];
-      rsqrt_exp_norm = rsqrt_exp_s5 + 1;
-    end else if (rsqrt_mid) begin
-      rsqrt_mant = rsqrt_value_s5[C0_W-3:C0_W-2-MANT_W];
-      rsqrt_guard = rsqrt_value_s5[C0_W-3-MANT_W];
-      rsqrt_sticky = |rsqrt_value_s5[C0_W-4-MANT_W:0];
-      rsqrt_exp_norm = rsqrt_exp_s5;
-    end else begin
-      rsqrt_mant = rsqrt_value_s5[C0_W-4:C0_W-3-MANT_W];
-      rsqrt_guard = rsqrt_value_s5[C0_W-4-MANT_W];
-      rsqrt_sticky = |rsqrt_value_s5[C0_W-5-MANT_W:0];
-      rsqrt_exp_norm = rsqrt_exp_s5 - 1;
-    end
-  end
+  // stage 6: round; the table generator holds the value strictly inside (2^29, 2^30)
+  wire [MANT_W-1:0] rsqrt_mant = rsqrt_value_s5[C0_W-3:C0_W-2-MANT_W];
+  wire rsqrt_guard = rsqrt_value_s5[C0_W-3-MANT_W];
+  wire rsqrt_sticky = |rsqrt_value_s5[C0_W-4-MANT_W:0];
+  wire signed [CALC_W-1:0] rsqrt_exp_norm = rsqrt_exp_s5;
 
   wire rsqrt_round_up = rsqrt_guard & (rsqrt_sticky | rsqrt_mant[0]);
   wire [MANT_W:0] rsqrt_mant_rnd = {1'b0, rsqrt_mant} + {{MANT_W{1'b0}}, rsqrt_round_up};
