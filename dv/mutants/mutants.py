@@ -16,7 +16,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 
 # shares of the 30 across the units
 SHARES = {"lib": 3, "mem": 3, "mac": 4, "chol": 4, "user": 4, "pwr": 4, "ctl": 4, "dma": 4}
@@ -78,6 +78,33 @@ def candidate(text):
     return None
 
 
+def excluded_lines(lines):
+    """Reset branches and loop headers, where a fault only renames or changes an unread value."""
+    excluded = set()
+    depth = None
+    for number, text in enumerate(lines, start=1):
+        code = text.split("//")[0]
+        if depth is None and re.search(r"\bif\s*\(\s*[!~]\s*rst\w*\s*\)", code):
+            depth = 0
+            excluded.add(number)
+            if "begin" not in code:
+                depth = -1
+            else:
+                depth = code.count("begin") - len(re.findall(r"\bend\b", code))
+            continue
+        if depth is not None:
+            excluded.add(number)
+            if depth == -1:
+                depth = None
+                continue
+            depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            if depth <= 0:
+                depth = None
+        if re.match(r"\s*for\s*\(", code):
+            excluded.add(number)
+    return excluded
+
+
 def shuffled(lines, count, tag):
     """Draw count lines with shuf, seeded so the draw is repeatable."""
     if not lines or count <= 0:
@@ -108,19 +135,24 @@ def draw(args):
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     units = args.units or list(SHARES)
     for unit in units:
-        if any(row["unit"] == unit for row in rows):
-            print(f"draw: {unit} already drawn, skipped")
+        have = [row for row in rows if row["unit"] == unit]
+        share = SHARES[unit] - len(have)
+        if share <= 0:
+            print(f"draw: {unit} has its share, skipped")
             continue
         pools = {"control": [], "data": []}
         for name in unit_files(unit):
             with open(os.path.join(ROOT, name)) as handle:
-                for number, text in enumerate(handle, start=1):
-                    if (name, str(number)) in taken or candidate(text) is None:
-                        continue
-                    kind = "control" if CONTROL_WORDS.search(text) else "data"
-                    pools[kind].append(f"{name}:{number}")
-        share = SHARES[unit]
-        control = (share + 1) // 2 if unit not in ("lib",) else share // 2
+                lines = handle.read().splitlines()
+            skip = excluded_lines(lines)
+            for number, text in enumerate(lines, start=1):
+                if (name, str(number)) in taken or number in skip or candidate(text) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                pools[kind].append(f"{name}:{number}")
+        have_control = sum(row["kind"] == "control" for row in have)
+        control = max(0, (SHARES[unit] + 1) // 2 - have_control)
+        control = min(control, share)
         picks = shuffled(pools["control"], control, unit + "c")
         picks += shuffled(pools["data"], share - len(picks), unit + "d")
         if len(picks) < share:
@@ -134,7 +166,8 @@ def draw(args):
             rows.append({"id": str(next_id), "unit": unit,
                          "kind": "control" if pick in pools["control"] else "data",
                          "file": name, "line": number, "old": text.strip(),
-                         "new": mutate(text).strip(), "test": f"test-{unit}"})
+                         "new": mutate(text).strip(), "test": f"test-{unit}",
+                         "status": "drawn"})
             next_id += 1
     write_table(rows)
     print(f"draw: {len(rows)} rows in the table")
@@ -211,7 +244,13 @@ def run(args):
         return 1
     with open(CI_UNITS) as handle:
         units = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
-    chosen = [row for row in rows if row["unit"] in units]
+    waived = [row for row in rows if row.get("status", "").startswith("waived")]
+    for row in waived:
+        print(f"mutant {row['id']} {row['unit']} {row['status']}")
+    if len(waived) > 2:
+        print("mutants: more than two rows are waived")
+        return 1
+    chosen = [row for row in rows if row["unit"] in units and row not in waived]
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids]
     if not chosen:
