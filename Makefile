@@ -16,6 +16,8 @@ all: check
 
 check: lint test elab
 
+include tools/synth.mk
+
 # lint on each shipped build
 lint: $(addprefix lint-,$(BUILDS))
 
