@@ -8,9 +8,10 @@ include tools/elab.mk
 UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
-include $(wildcard dv/top/top.mk)
+include $(sort $(wildcard dv/top/*.mk))
+include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk)
 
-.PHONY: all check lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all check lint elab test mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: check
 
@@ -36,6 +37,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	$(PYTHON) dv/check_results.py $(wildcard build/*/results.xml build/*/*/results.xml)
+
+# deliberate test bugs of the units listed for CI, each on a copy of the tree
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run
 
 clean:
 	rm -rf build
