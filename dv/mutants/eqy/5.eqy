@@ -1,0 +1,14 @@
+[gold]
+read_verilog -sv -Igold/rtl/include -Igold/rtl/build/large gold/rtl/ram/ust_ram_1p.v gold/rtl/ram/ust_ram_1r1w.v gold/rtl/ram/ust_ram_2r1w.v gold/rtl/ram/sim/fakeram7_128x64.v gold/rtl/ram/sim/fakeram7_256x32.v gold/rtl/ram/sim/fakeregfile_128x64.v gold/rtl/ram/sim/fakeregfile_32x46.v gold/rtl/ram/sim/fakeregfile_64x64.v gold/rtl/mem/ust_mem_region.v wrap_gram.v
+prep -top wrap_gram
+memory_map
+opt_clean
+
+[gate]
+read_verilog -sv -Igate/rtl/include -Igate/rtl/build/large gate/rtl/ram/ust_ram_1p.v gate/rtl/ram/ust_ram_1r1w.v gate/rtl/ram/ust_ram_2r1w.v gate/rtl/ram/sim/fakeram7_128x64.v gate/rtl/ram/sim/fakeram7_256x32.v gate/rtl/ram/sim/fakeregfile_128x64.v gate/rtl/ram/sim/fakeregfile_32x46.v gate/rtl/ram/sim/fakeregfile_64x64.v gate/rtl/mem/ust_mem_region.v wrap_gram.v
+prep -top wrap_gram
+memory_map
+opt_clean
+
+[strategy simple]
+use sat
