@@ -208,14 +208,23 @@ def copy_tree(target):
             shutil.copy(source, target)
 
 
+def locate(lines, row):
+    """Index of the row's line, followed if edits above it have moved it; None once it is gone."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_one(row, timeout):
     target = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(target)
     path = os.path.join(target, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(lines, row)
+    if number is None:
         return "line-gone"
     lines[number] = mutate(lines[number])
     if lines[number].strip() != row["new"]:
@@ -290,8 +299,8 @@ def prove(args):
     path = os.path.join(target, "gate", row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if lines[number].strip() != row["old"]:
+    number = locate(lines, row)
+    if number is None:
         print(f"prove: line {row['line']} of {row['file']} is gone")
         return 1
     lines[number] = mutate(lines[number])
