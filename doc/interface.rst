@@ -107,8 +107,10 @@ each region before it reads it.
 Registers
 ---------
 
-All registers are 32 bits wide at 4-byte aligned addresses. Writes with a partial ``wstrb`` write
-only the enabled bytes. Reads and writes of addresses not listed answer SLVERR and change nothing.
+All registers are 32 bits wide at 4-byte aligned addresses, decoded from address bits [11:2], so
+an unaligned address reaches the register of its word. Writes with a partial ``wstrb`` write only
+the enabled bytes. A write of ``PUSH`` takes the bytes whose strobe is off as zero, and one with no
+strobe at all does nothing and answers OKAY. Reads and writes of addresses not listed answer SLVERR and change nothing.
 Writes to read-only registers are ignored and answer OKAY. A read of ``PUSH`` returns zero.
 
 .. list-table::
@@ -184,7 +186,7 @@ Writes to read-only registers are ignored and answer OKAY. A read of ``PUSH`` re
      - RW1C
      - 0
      - [0] a push was refused because the queue was full. [1] a push was refused because its
-       address was misaligned.
+       address was misaligned. A push that is both sets both bits.
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_EN`` are both set.
 
@@ -302,7 +304,7 @@ valid.
    * - 5
      - L <= M and L <= L_max
    * - 6
-     - N <= N_max
+     - N <= N_max (never broken in the shipped builds, where 4 K_max = N_max)
    * - 7
      - 1 <= I <= 8
    * - 8
@@ -314,7 +316,7 @@ valid.
    * - 11
      - every sigma_k^2 positive and finite
    * - 12
-     - threshold zero, or positive and finite
+     - threshold zero (exponent field 0, whatever its sign and fraction), or positive and finite
    * - 13
      - H address 64-byte aligned
    * - 14
@@ -437,10 +439,10 @@ Errors
      - the job stops, no V is written, the record is written with n = 0
      - READ_ERROR
    * - error response on a write of V
-     - the record is still written
+     - the record is still written, with mu, n and the WSR values of the job
      - WRITE_ERROR
    * - error response on the record write
-     - the completion carries the status
+     - the completion carries the status with reason 0 and the job's status bits
      - WRITE_ERROR
 
 The next job is never disturbed by an error of the one before.

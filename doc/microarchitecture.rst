@@ -124,9 +124,16 @@ port name: ``dma_mem``, ``mac_mema``, ``mac_mems``, ``mac_memw``, ``user_mem`` a
      - lane j is element ``minor + j``, valid UST_RD_LAT cycles after the request
 
 A read returns fp24 regions widened exactly. A write to an fp24 region rounds to nearest even.
-Lanes past the end of a region return unspecified data. A write is seen by every read requested
-in a later cycle. Each region is owned by one client per phase, so requests never meet in one
-region, except that ``ust_dma`` loads the H buffer that the compute does not use. Regions over
+Lanes past the end of a region return unspecified data and write nothing. Read data holds between
+reads. A write is seen by every read requested in a later cycle, and a read in the cycle of a
+write to the same element returns the old value. Each region is owned by one client per phase.
+Requests meet in one region only in these cases, which the memory's checker allows and flags
+every other:
+
+- ``ust_dma`` loads the H buffer that the compute does not use.
+- SCALE reads a V buffer through ``mac_mema`` while ``mac_memw`` rewrites it.
+- GRAM reads G through ``mac_mema`` and ``mac_mems`` at once (G sits behind ``ust_ram_2r1w``).
+- HV writes HVS through ``mac_memw`` while ``ust_user`` reads the rows already complete. Regions over
 4,096 bits sit in SRAM macros behind ``ust_ram_1p`` (H) and the rest in flops.
 
 .. list-table::
@@ -159,16 +166,20 @@ region, except that ``ust_dma`` loads the H buffer that the compute does not use
 
 ``ust_mem`` also tracks, for each V buffer and column, the largest biased exponent written to it
 (``mem_vexp``, 8 bits per column, buffer 0 in the low half). ``ctl_mem_vexp_clear`` with
-``ctl_mem_vexp_buf`` clears one buffer's trackers, and ``ust_ctl`` does so before every op that
-rewrites a V buffer.
+``ctl_mem_vexp_buf`` clears one buffer's trackers, and ``ust_ctl`` does so one cycle before every
+op that rewrites a V buffer. A write in the cycle of a clear counts after it. The trackers show a
+write three cycles after its request.
 
 Lane array
 ----------
 
 ``ust_mac`` runs one op at a time, started by ``ctl_mac_start`` with ``ctl_mac_op``,
-``ctl_mac_hbuf``, ``ctl_mac_vbuf`` and ``ctl_mac_scale``. ``mac_done`` pulses after the op's last
-write has been issued. ``mac_pv`` is the power of the V written by MF, VX and SCALE.
-``mac_hv_rows`` counts the HV rows fully written to HVS since the HV op started.
+``ctl_mac_hbuf``, ``ctl_mac_vbuf`` and ``ctl_mac_scale``. ``ctl_mac_vbuf`` names the V buffer
+that HV reads or that MF, VX and SCALE write. ``mac_done`` pulses after the op's last write has
+been issued. ``mac_pv`` is the power of the V written by MF, VX and SCALE, summed in the wide
+format from the fp24 values as written, and keeps its value through the other ops.
+``mac_hv_rows`` counts the HV rows fully written to HVS since the HV op started, one cycle after
+each row's last write, so a read that sees the count also sees the data.
 
 .. list-table::
    :header-rows: 1
@@ -204,11 +215,14 @@ write has been issued. ``mac_pv`` is the power of the V written by MF, VX and SC
 
 Every dot product starts from +0 and adds its products in ascending order of the summation index,
 one complex rounded product and one complex rounded add a term, so unit tests can predict the
-result bit for bit. Products span only m < M, n < N and l < L of the job.
+result bit for bit. Each product takes the scalar as its first operand and the vector element,
+conjugated where the table says, as its second. MF multiplies by the constant 1.0, which is
+exact. Products span only m < M, n < N and l < L of the job.
 
 The scalar ports ``mac_t_req``, ``mac_t_layer``, ``mac_t_col`` (to ``ust_user``) and ``mac_x_req``,
 ``mac_x_row``, ``mac_x_col`` (to ``ust_chol``) return ``user_t_data`` and ``chol_x_data`` UST_RD_LAT
-cycles after the request.
+cycles after the request. Layer, row and column indices are UST_LAYER_W bits wide and
+``mac_t_col`` is 2 bits.
 
 User unit
 ---------
@@ -217,7 +231,10 @@ User unit
 starts. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows, reading them through
 ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*`` and ``chol_d_*`` reads,
 and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``, ``user_converged`` and
-``user_numeric``. The guard and convergence flags are zero in iteration 1.
+``user_numeric``. The guard and convergence flags are zero in iteration 1, and convergence is
+never flagged with a zero threshold. T and D may be read from the ``user_done`` cycle on.
+``ust_user`` first looks at ``mac_hv_rows`` two cycles after its start, by which time ``ust_mac``
+has cleared the count.
 
 .. list-table::
    :header-rows: 1
@@ -268,22 +285,34 @@ pulses ``chol_done`` with these results.
      - 32 each
      - tr(B), the largest diagonal element of B, ||D||_F^2
 
-``pwr_x_slot`` names the slot whose X the VX op reads. ``ctl_pwr_start`` runs the search and
-``pwr_done`` returns ``pwr_mu``, ``pwr_mu0_infeasible`` and ``pwr_search_fail``.
-``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes ``mac_pv`` and pulses
-``pwr_scale_done`` with ``pwr_scale_run`` and ``pwr_scale`` = sqrt(P / p). A pass runs when p is
-positive and either the force input is set or p > P.
+``chol_infeasible`` is set by a failed pivot or by any saturated intermediate. When no pivot
+fails, ``chol_min_diag`` is the smallest diagonal element over all rows. The results hold from
+one ``chol_done`` to the next.
+
+``pwr_x_slot`` names the incumbent, the slot holding the X of the probe at the bracket's upper
+end, and no probe is ever started into it. Before an incumbent exists it names slot 3, which
+neither probe 0 nor the first rounds use. At ``pwr_done`` it names the slot whose X the VX op
+reads. ``ctl_pwr_start`` runs the search and ``pwr_done`` returns ``pwr_mu``,
+``pwr_mu0_infeasible`` and ``pwr_search_fail``. The bound tr(B) (sqrt(p(0)/P) - 1) lowers
+mu_hi only when it is positive. ``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes
+``mac_pv`` and pulses ``pwr_scale_done`` with ``pwr_scale_run`` and ``pwr_scale`` =
+sqrt(P / p), formed as (P rsqrt(P)) rsqrt(p) so that it cannot underflow early, or 1.0 when no
+pass runs. A pass runs when p is positive and either the force input is set or p > P.
 
 DMA
 ---
 
 ``ctl_dma_start`` with ``ctl_dma_cmd``, ``ctl_dma_addr``, ``ctl_dma_buf`` and ``ctl_dma_record``
-runs one command. ``dma_done`` pulses at its end with ``dma_err`` set if any response was an
-error. A DESC command streams the 80 descriptor words as ``dma_desc_valid``, ``dma_desc_word`` and
+runs one command, sampling its inputs and ``ctl_job_m``, ``ctl_job_n`` and ``ctl_job_l`` at the
+start. ``dma_done`` pulses at its end with ``dma_err`` set if any response was an error, and
+``dma_err`` holds until the next start. A command with an error still runs to the end of its
+bursts and drains every response, so the next command starts clean. A DESC command streams the 80 descriptor words as ``dma_desc_valid``, ``dma_desc_word`` and
 ``dma_desc_data``. LOAD_H and LOAD_V convert the block-floating elements to fp24 and write them
 through ``dma_mem``. STORE_V reads V columns through ``dma_mem``, takes the column exponents from
-``mem_vexp`` and writes the layout of the interface specification. RECORD writes the 16 words of
-``ctl_dma_record``.
+``mem_vexp`` two cycles after its start and writes the layout of the interface specification,
+the exponent bytes as one burst of their own. RECORD writes the 16 words of ``ctl_dma_record``.
+Bits [5:0] of ``ctl_dma_addr`` are ignored. W beats may run ahead of their AW, by at most eight
+bursts ahead of the B responses.
 
 Job sequence
 ------------
@@ -374,6 +403,10 @@ smaller one to flops. Read data is registered, one cycle after the read.
    * - ``ust_ram_1r1w``
      - ``DEPTH``, ``WIDTH``
      - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``
+   * - ``ust_ram_2r1w``
+     - ``DEPTH``, ``WIDTH``
+     - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd0_en``, ``rd0_addr``, ``rd0_data``, and the
+       same for ``rd1``, flops only
    * - ``ust_sync_rst``
      - 
      - ``clk``, ``rst_in_n``, ``rst_out_n``: asserted asynchronously, released after two edges
