@@ -481,7 +481,12 @@ The arithmetic rules are these:
   each sum rounded. A complex sum rounds each part.
 - The reciprocal square root is within 2 ulp of 1/sqrt(x) for every positive finite x. For x of
   zero or below it gives positive saturation, for a saturated x it gives +0.
-- log2 is within 2^-20 plus one ulp of the result for every positive finite x.
+- log2 is within 2^-20 plus one ulp of the result for every positive finite x, and exact at
+  powers of two. For x of zero or below it gives negative saturation, for a saturated x positive
+  saturation.
+- The real part of a complex product is the sum ar br + (-(ai bi)), so when both products
+  saturate the first one's sign wins. Results are canonical: zero is all bits zero and a
+  saturated value has a zero fraction.
 - Block-floating values convert to fp24 exactly, except that a value below 2^-126 in magnitude
   becomes zero.
 
