@@ -1,0 +1,549 @@
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+import bf
+import ust_job as uj
+import ust_model as um
+import wmmse_ref as wr
+
+SHAPES = [
+    (4, [(1, 1)] * 4),
+    (8, [(2, 2), (1, 1), (4, 1)]),
+    (16, [(4, 2)] * 4),
+    (12, [(3, 2), (2, 2), (1, 1)]),
+    (6, [(2, 2), (2, 2), (2, 2)]),
+    (32, [(4, 1)] * 8),
+]
+
+
+def model_of(job):
+    mem = uj.DictMemory()
+    mem.load(job)
+    return um.run_job(job.desc_words(), mem)
+
+
+def factors_of(job, v):
+    return um.user_factors(job.h, v, job.users, np.array(job.alpha), np.array(job.sigma2))
+
+
+def start_v(job):
+    return um.scale_to(um.matched_filter(job.h, job.users), job.power)
+
+
+# number formats
+
+# nearest-even rounding to bits significant bits, in exact arithmetic
+def rne_fraction(x, bits):
+    if x == 0:
+        return 0.0
+    f = Fraction(x)
+    expo = 0
+    mag = abs(f)
+    while mag >= 2:
+        mag /= 2
+        expo += 1
+    while mag < 1:
+        mag *= 2
+        expo -= 1
+    scaled = mag * 2 ** (bits - 1)
+    whole = int(scaled)
+    frac = scaled - whole
+    if frac > Fraction(1, 2) or (frac == Fraction(1, 2) and whole & 1):
+        whole += 1
+    value = Fraction(whole, 2 ** (bits - 1)) * Fraction(2) ** expo
+    return float(value if f > 0 else -value)
+
+
+def test_fp24_rounding_matches_exact():
+    rng = np.random.default_rng(11)
+    xs = rng.standard_normal(400) * 2.0 ** rng.integers(-40, 40, 400)
+    # halfway cases: 17 significant bits with the last one set
+    halves = (rng.integers(2**16, 2**17, 100) | 1).astype(np.float64) * 2.0**-16
+    for x in np.concatenate([xs, halves, -halves]):
+        assert bf.round_sig(x, 16) == rne_fraction(float(x), 16)
+
+
+def test_wide_rounding_matches_float32():
+    rng = np.random.default_rng(12)
+    xs = rng.standard_normal(2000) * 2.0 ** rng.integers(-100, 100, 2000)
+    assert np.array_equal(bf.wide(xs), xs.astype(np.float32).astype(np.float64))
+
+
+def test_format_limits():
+    assert bf.round_sig(2.0**-127, 16) == 0.0
+    assert bf.round_sig((2.0 - 2.0**-17) * 2.0**-127, 16) == 2.0**-126
+    assert np.isinf(bf.round_sig((2.0 - 2.0**-17) * 2.0**127, 16))
+    assert bf.wide_value(0x80000001) == 0.0
+    assert np.isinf(bf.wide_value(0x7F800000))
+    assert bf.wide_bits(1.0) == 0x3F800000
+    assert bf.wide_bits(1e-40) == 0
+
+
+def test_block_floating_round_trip():
+    rng = np.random.default_rng(13)
+    for scale in (1e-3, 1.0, 3e4):
+        mat = uj.cgauss(rng, (5, 9)) * scale
+        img = bf.matrix_image(mat)
+        back = bf.image_matrix(img, 5, 9)
+        assert np.allclose(back, mat, rtol=0, atol=np.max(np.abs(mat)) * 2.0**-14)
+        assert bf.matrix_image(back) == img
+
+
+def test_output_conversion_rule():
+    col = np.array([0.75 + 0.0j, -0.1 + 0.2j, 0.0])
+    assert bf.bf_exponent(col) == 0
+    re, im = bf.bf_quantize(col, 0)
+    assert re[0] == 24576 and re[1] == -3277 and im[1] == 6554
+    assert bf.bf_exponent(np.zeros(4)) == 0
+    assert bf.bf_exponent(np.array([2.0**120])) == 121
+    assert bf.bf_exponent(np.array([2.0**-126])) == -125
+    # a part that rounds up to 2^15 saturates
+    re, _ = bf.bf_quantize(np.array([(1.0 - 2.0**-17) + 0j]), 0)
+    assert re[0] == 32767
+
+
+# algebra
+
+@pytest.mark.parametrize("m,users", SHAPES)
+def test_push_through_equals_textbook(m, users):
+    rng = np.random.default_rng(21 + m)
+    job = uj.random_job(rng, m, users, snr_db=10.0, spread_db=20.0)
+    v = start_v(job)
+    fac = factors_of(job, v)
+    u_list, w_list = wr.receivers(job.h, v, job.users, np.array(job.sigma2))
+    phi, rhs = wr.normal_matrix(job.h, job.users, np.array(job.alpha), u_list, w_list)
+    trace_b = np.trace(fac.b).real / fac.b.shape[0]
+    for mu in (1e-3 * trace_b, 0.1 * trace_b, 10.0 * trace_b):
+        x = np.linalg.solve(fac.b + mu * np.eye(fac.b.shape[0]), fac.d)
+        v_push = fac.g.conj().T @ x
+        v_text = wr.update(phi, rhs, mu)
+        assert np.linalg.norm(v_push - v_text) <= 1e-9 * np.linalg.norm(v_text)
+    assert abs(fac.wsr - np.dot(job.alpha, wr.rates(w_list))) <= 1e-9 * abs(fac.wsr)
+
+
+@pytest.mark.parametrize("m,users", SHAPES)
+def test_factor_identities(m, users):
+    rng = np.random.default_rng(31 + m)
+    job = uj.random_job(rng, m, users, snr_db=5.0, spread_db=10.0)
+    v = start_v(job)
+    fac = factors_of(job, v)
+    for low, z, c, w in zip(fac.low, fac.z, fac.c, fac.w):
+        assert np.allclose(c @ c.conj().T, w, rtol=1e-12, atol=1e-12 * np.abs(w).max())
+        assert np.allclose(np.tril(c, -1), 0.0)
+    assert np.allclose(fac.b, fac.b.conj().T)
+
+
+@pytest.mark.parametrize("m,users", SHAPES)
+def test_probe_power_equals_norm_of_v(m, users):
+    rng = np.random.default_rng(41 + m)
+    job = uj.random_job(rng, m, users, snr_db=15.0)
+    fac = factors_of(job, start_v(job))
+    trace_b = np.trace(fac.b).real / fac.b.shape[0]
+    for mu in (1e-4 * trace_b, 1e-2 * trace_b, trace_b):
+        pr = um.probe(fac.b, fac.d, mu, job.power * 1e6)
+        assert pr.feasible
+        want = um.power(fac.g.conj().T @ pr.x)
+        assert abs(pr.p - want) <= 1e-9 * want
+
+
+def test_probe_pivot_rule():
+    b_mat = np.diag([4.0, 1.0]).astype(np.complex128)
+    b_mat[0, 1] = b_mat[1, 0] = 2.0 * (1.0 - 2.0**-20)
+    d_mat = np.eye(2, dtype=np.complex128)
+    pr = um.probe(b_mat, d_mat, 0.0, 1.0)
+    assert not pr.feasible and pr.cause == "pivot" and pr.fail_row == 1
+    assert um.probe(b_mat, d_mat, 1e-3, 1e6).feasible
+    # pivot exactly at 2^-14 of the row's diagonal is infeasible
+    b_mat = np.array([[1.0, 1.0], [1.0, 1.0 + 2.0**-14 / (1.0 - 2.0**-14)]], dtype=np.complex128)
+    pr = um.probe(b_mat, d_mat, 0.0, 1e12)
+    assert not pr.feasible and pr.fail_row == 1
+
+
+def test_probe_norm_and_saturation_rules():
+    d_mat = np.eye(2, dtype=np.complex128)
+    b_mat = np.eye(2, dtype=np.complex128) * 2.0**-10
+    # ||Y||^2 = 2048 against 2^16 P
+    assert um.probe(b_mat, d_mat, 0.0, 2.0**-5).feasible
+    pr = um.probe(b_mat, d_mat, 0.0, 2.0**-5 * (1.0 - 2.0**-20))
+    assert not pr.feasible and pr.cause == "norm"
+    pr = um.probe(np.eye(2) * 1e-38, d_mat, 0.0, 1e300)
+    assert not pr.feasible and pr.cause == "saturation"
+
+
+def test_search_quarter_points_on_bit_patterns():
+    # with p(mu) = c / (1 + mu)^2 every probe is traceable
+    b_mat = np.eye(1, dtype=np.complex128)
+    d_mat = np.eye(1, dtype=np.complex128) * 2.0
+    found = um.search(b_mat, d_mat, 1.0, 3)
+    # p(0) = 4 > P, so mu_hi = min(4 / 4, 1 (2 - 1)) = 1 and mu_lo = 3 / (2 * 4)
+    assert found.mu_hi == 1.0 and found.mu_lo == 0.375
+    a, b = um.f32_bits(0.375), um.f32_bits(1.0)
+    first_round = [um.f32_value(a + q * (b - a) // 4) for q in (1, 2, 3)]
+    assert [pr.mu for pr in found.probes[1:4]] == first_round
+    assert found.mu == 1.0 and not found.fail
+    # exact root at 1: the bracket never leaves mu_hi, so one more probe runs there
+    assert found.probes[-1].mu == 1.0 and len(found.probes) == 1 + 3 * 3 + 1
+
+
+def test_search_fail_when_final_probe_infeasible():
+    b_mat = np.eye(2, dtype=np.complex128)
+    d_mat = np.eye(2, dtype=np.complex128)
+
+    def never(b, d, mu, budget):
+        return um.Probe(mu, False, cause="norm")
+
+    found = um.search(b_mat, d_mat, 0.1, 4, probe_fn=never)
+    assert found.fail and found.mu0_infeasible
+    # mu_lo from the fallback 2^-24 tr(B), mu_hi raised to at least 2^-13 max diag
+    assert found.mu_lo == um.f32_value(um.f32_bits(2.0**-23))
+    assert found.mu_hi == um.f32_value(um.f32_bits(max(2.0 / 0.4, 2.0**-13)))
+
+
+# jobs
+
+def check_invariants(res):
+    assert res.code == um.ST_OK
+    budget = res.desc.power
+    p = um.power(res.v_emitted())
+    assert p <= budget * (1.0 + 2.0**-8)
+    if res.mu > 0.0:
+        assert p >= 0.97 * budget
+    for a, b in zip(res.wsr, res.wsr[1:]):
+        assert b >= a * (1.0 - 1e-3)
+    stops = [bit for bit in (um.BIT_NONMONOTONE, um.BIT_CONVERGED, um.BIT_SEARCH_FAIL) if res.status & bit]
+    assert len(stops) <= 1
+    kind = {um.BIT_NONMONOTONE: "nonmonotone", um.BIT_CONVERGED: "converged",
+            um.BIT_SEARCH_FAIL: "search_fail"}.get(stops[0] if stops else None, "limit")
+    assert (res.n, kind, res.emit) in res.outcomes()
+    assert bool(res.status & um.BIT_START_V) == (res.emit == 1)
+    assert (res.mu == 0.0) if res.emit == 1 else True
+
+
+RANDOM_JOBS = [
+    (4, [(1, 1)] * 4, -5.0, 0.0, False),
+    (8, [(2, 2), (2, 1), (1, 1)], 10.0, 20.0, True),
+    (16, [(4, 2)] * 4, 30.0, 0.0, False),
+    (16, [(4, 1)] * 4, 20.0, 40.0, True),
+    (12, [(3, 2), (1, 1), (4, 2), (2, 1)], 0.0, 40.0, False),
+    (4, [(2, 2), (2, 2)], 30.0, 0.0, False),
+    (24, [(4, 2)] * 6 + [(1, 1)] * 4, 15.0, 30.0, True),
+    (64, [(4, 1)] * 16, -5.0, 40.0, False),
+]
+
+
+@pytest.mark.parametrize("case", range(len(RANDOM_JOBS)))
+def test_random_job_invariants(case):
+    m, users, snr, spread, warm = RANDOM_JOBS[case]
+    rng = np.random.default_rng(100 + case)
+    job = uj.random_job(rng, m, users, snr_db=snr, spread_db=spread, warm=warm, iters=5, rounds=6,
+                        power=float(2.0 ** rng.integers(-4, 5)))
+    res = model_of(job)
+    check_invariants(res)
+    assert res.record_words[3] == res.n
+    assert um.power(res.v_history[0]) <= job.power * (1.0 + 2.0**-7)
+    # every reported WSR rates the V it is said to rate
+    for j, value in enumerate(res.wsr):
+        want = um.sum_rate(job.h, res.v_history[j], job.users, np.array(job.alpha), np.array(job.sigma2))
+        assert abs(value - want) <= 1e-9 * abs(want)
+
+
+def test_model_close_to_textbook_wmmse():
+    rng = np.random.default_rng(7)
+    job = uj.random_job(rng, 16, [(2, 2), (2, 1), (4, 2), (1, 1)], snr_db=10.0, spread_db=10.0, iters=4)
+    res = model_of(job)
+    ref = wr.wmmse(job.h, job.users, np.array(job.alpha), np.array(job.sigma2), job.power,
+                   res.v_history[0], 4, job.rounds)
+    assert np.allclose(ref.wsr, res.wsr_all, rtol=1e-3)
+
+
+def test_warm_start_scaled_down_only():
+    rng = np.random.default_rng(8)
+    job = uj.random_job(rng, 8, [(2, 1), (2, 1)], warm=True)
+    job.v_warm = bf.image_matrix(bf.matrix_image((job.v_warm * 0.1).T), 2, 8).T
+    res = model_of(job)
+    assert np.array_equal(res.v_history[0], job.v_warm)
+    job.v_warm = bf.image_matrix(bf.matrix_image((job.v_warm * 100.0).T), 2, 8).T
+    res = model_of(job)
+    assert abs(um.power(res.v_history[0]) - job.power) <= 1e-3 * job.power
+
+
+def test_matched_filter_start():
+    rng = np.random.default_rng(9)
+    job = uj.random_job(rng, 8, [(2, 2), (3, 1)], iters=1)
+    res = model_of(job)
+    v1 = res.v_history[0]
+    mf = np.stack([job.h[0].conj(), job.h[1].conj(), job.h[2].conj()], axis=1)
+    assert np.allclose(v1, mf * np.sqrt(job.power / um.power(mf)), rtol=2.0**-15)
+    assert np.array_equal(v1, bf.fp24(v1))
+    assert res.n == 1 and res.emit == 2
+
+
+# stopping rules
+
+def guard_job(seed):
+    rng = np.random.default_rng(seed)
+    return uj.random_job(rng, 8, [(2, 2), (1, 1), (4, 2)], snr_db=30.0, spread_db=20.0, iters=8, rounds=1)
+
+
+@pytest.mark.parametrize("seed,stop", [(10, 3), (2, 4)])
+def test_guard_emits_earlier_v(seed, stop):
+    # one search round leaves mu coarse, and the sum-rate falls clearly at iteration stop
+    res = model_of(guard_job(seed))
+    assert res.status & um.BIT_NONMONOTONE and not res.status & um.BIT_CONVERGED
+    assert res.n == stop - 1 and res.emit == stop - 1
+    assert res.wsr == res.wsr_all[: stop - 1]
+    assert res.wsr_all[stop - 1] < res.wsr_all[stop - 2] * (1.0 - 2.0**-10)
+    assert np.array_equal(res.v, res.v_history[stop - 2]) and res.mu == res.mus[stop - 2]
+    assert res.outcomes() == {(stop - 1, "nonmonotone", stop - 1)}
+
+
+def test_convergence_threshold_stops():
+    rng = np.random.default_rng(10)
+    job = uj.random_job(rng, 8, [(2, 1), (2, 1), (2, 1)], snr_db=10.0, iters=8, threshold=0.5)
+    res = model_of(job)
+    assert res.status & um.BIT_CONVERGED and res.n == 2 and res.emit == 2
+    assert res.mu == res.mus[1]
+    job = uj.random_job(rng, 8, [(2, 1), (2, 1), (2, 1)], snr_db=10.0, iters=8, threshold=0.0)
+    res = model_of(job)
+    assert not res.status & um.BIT_CONVERGED
+
+
+def test_single_iteration_reports_start_rate():
+    rng = np.random.default_rng(14)
+    job = uj.random_job(rng, 8, [(2, 2), (2, 2)], iters=1)
+    res = model_of(job)
+    assert res.n == 1 and res.emit == 2 and not res.status & um.BIT_START_V
+
+
+# corner cases of the search
+
+def test_budget_met_at_mu_zero():
+    rng = np.random.default_rng(5)
+    job = uj.random_job(rng, 16, [(4, 1)], snr_db=20.0, iters=3, rounds=4)
+    res = model_of(job)
+    check_invariants(res)
+    assert all(it.search.mu == 0.0 and len(it.search.probes) == 1 for it in res.iterations)
+    assert res.mu == 0.0 and not res.status & um.BIT_START_V
+    assert um.power(res.v_emitted()) <= job.power * (1.0 + 2.0**-8)
+
+
+def test_identical_channels():
+    rng = np.random.default_rng(15)
+    h = uj.cgauss(rng, (1, 8))
+    h = np.vstack([h, h, uj.cgauss(rng, (2, 8))])
+    job = uj.random_job(rng, 8, [(1, 1), (1, 1), (2, 2)], snr_db=15.0, h=h, iters=4)
+    res = model_of(job)
+    check_invariants(res)
+    first = res.iterations[0].search
+    assert first.probes[0].cause == "pivot" and first.probes[0].fail_row == 1
+    assert res.status & um.BIT_MU0_INFEASIBLE
+    assert not res.status & um.BIT_SEARCH_FAIL
+    diag = np.real(np.diag(um.user_factors(job.h, res.v_history[0], job.users, np.array(job.alpha),
+                                           np.array(job.sigma2)).b))
+    assert first.mu_lo == um.f32_value(um.f32_bits(2.0**-14 * min(diag[:2])))
+
+
+@pytest.mark.parametrize("snr", [-5.0, 10.0, 30.0])
+def test_weak_user_40db_down(snr):
+    rng = np.random.default_rng(16)
+    job = uj.random_job(rng, 16, [(4, 1)] * 3 + [(2, 2)], snr_db=snr, spread_db=0.0, iters=6)
+    job.h[-2:, :] *= 0.01
+    res = model_of(job)
+    check_invariants(res)
+    assert all(np.isfinite(res.wsr))
+
+
+def test_review_case_wide_spread_low_snr():
+    rng = np.random.default_rng(17)
+    job = uj.random_job(rng, 64, [(4, 1)] * 16, snr_db=-5.0, spread_db=40.0, iters=8, rounds=6)
+    res = model_of(job)
+    check_invariants(res)
+    for v in res.v_history[1:]:
+        assert um.power(v) <= job.power * (1.0 + 2.0**-8)
+
+
+# validation
+
+def good_job():
+    rng = np.random.default_rng(18)
+    return uj.random_job(rng, 8, [(2, 2), (1, 1)], base=0x10000)
+
+
+def set_field(words, idx, lsb, width, value):
+    mask = ((1 << width) - 1) << lsb
+    words[idx] = (words[idx] & ~mask) | ((value << lsb) & mask)
+
+
+REJECTS = {
+    um.RJ_M: [("w", 0, 0, 7, 3), ("w", 0, 0, 7, 65)],
+    um.RJ_K: [("w", 0, 8, 5, 0), ("w", 0, 8, 5, 17)],
+    um.RJ_NRX: [("w", 16, 0, 3, 0), ("w", 20, 0, 3, 5)],
+    um.RJ_NSTR: [("w", 16, 8, 2, 0), ("w", 16, 8, 2, 3), ("w", 20, 8, 2, 2)],
+    um.RJ_ITERS: [("w", 0, 16, 4, 0), ("w", 0, 16, 4, 9)],
+    um.RJ_ROUNDS: [("w", 0, 20, 4, 0), ("w", 0, 20, 4, 11)],
+    um.RJ_POWER: [("f", 2, 0x00000000), ("f", 2, 0xBF800000), ("f", 2, 0x7F800000), ("f", 2, 0x00400000)],
+    um.RJ_ALPHA: [("f", 21, 0x80000000 | 0x3F800000), ("f", 17, 0x7FC00000)],
+    um.RJ_SIGMA: [("f", 18, 0x0), ("f", 22, 0xFF800000)],
+    um.RJ_THRESH: [("f", 3, 0xBC000000), ("f", 3, 0x7F800000)],
+    um.RJ_H_ADDR: [("f", 4, 0x10420)],
+    um.RJ_V_ADDR: [("f", 6, 0x16004)],
+    um.RJ_REC_ADDR: [("f", 7, 0x17401)],
+}
+
+
+@pytest.mark.parametrize("reason,edit", [(r, e) for r, edits in REJECTS.items() for e in edits])
+def test_reject_reason(reason, edit):
+    job = good_job()
+    words = job.desc_words()
+    if edit[0] == "w":
+        set_field(words, *edit[1:])
+    else:
+        words[edit[1]] = edit[2]
+    res = um.run_job(words, {})
+    assert res.code == um.ST_REJECTED and res.reason == reason
+    assert res.status == um.ST_REJECTED | (reason << 8)
+    assert res.record_written == (reason != um.RJ_REC_ADDR)
+    if res.record_written:
+        assert res.record_words == [res.status, job.tag] + [0] * 14
+        assert res.footprint() == set(range(job.rec_addr, job.rec_addr + 64))
+    else:
+        assert res.footprint() == set()
+
+
+def test_reject_layers():
+    rng = np.random.default_rng(19)
+    job = uj.random_job(rng, 4, [(2, 2), (2, 2), (1, 1)])
+    assert um.run_job(job.desc_words(), {}).reason == um.RJ_LAYERS
+    job = uj.random_job(rng, 32, [(2, 2)] * 9)
+    assert um.run_job(job.desc_words(), {}).reason == um.RJ_LAYERS
+    assert um.run_job(job.desc_words(), {}, um.SMALL).reason == um.RJ_K
+    job = uj.random_job(rng, 32, [(2, 2)] * 5)
+    assert um.run_job(job.desc_words(), {}, um.SMALL).reason == um.RJ_LAYERS
+    assert um.run_job(job.desc_words(), {}, um.LARGE).reason == 0
+
+
+def test_reject_rows_needs_a_smaller_build():
+    # N <= 4 K_max = N_max in both builds, so reason 6 is checked against a narrower one
+    narrow = um.Build("narrow", 64, 16, 16, 8, 32, 32, 0)
+    rng = np.random.default_rng(20)
+    job = uj.random_job(rng, 8, [(4, 1), (4, 1), (2, 1)])
+    assert um.run_job(job.desc_words(), {}, narrow).reason == um.RJ_ROWS
+    assert um.run_job(job.desc_words(), {}, um.LARGE).reason == 0
+
+
+def test_reject_lowest_reason_first():
+    job = good_job()
+    words = job.desc_words()
+    set_field(words, 0, 16, 4, 0)
+    words[7] |= 4
+    words[2] = 0
+    assert um.run_job(words, {}).reason == um.RJ_ITERS
+    set_field(words, 0, 0, 7, 2)
+    assert um.run_job(words, {}).reason == um.RJ_M
+
+
+def test_reject_warm_address_only_for_warm_start():
+    job = good_job()
+    words = job.desc_words()
+    words[5] = 0x12345
+    assert um.run_job(words, {}).reason != um.RJ_V_ADDR
+    words[0] |= 1 << 24
+    assert um.run_job(words, {}).reason == um.RJ_V_ADDR
+
+
+def test_ignored_fields():
+    job = good_job()
+    words = job.desc_words()
+    words[0] |= 0xFE008080
+    words[8:16] = [0xFFFFFFFF] * 8
+    words[16 + 4 * 5: 80] = [0xFFFFFFFF] * (80 - 16 - 4 * 5)
+    words[16] |= 0xFFFFFCF8
+    words[19] = 0xDEADBEEF
+    mem = uj.DictMemory()
+    mem.load(job)
+    ref = model_of(job)
+    res = um.run_job(words, mem)
+    assert res.status == ref.status and res.wsr == ref.wsr and np.array_equal(res.v, ref.v)
+
+
+def test_negative_zero_threshold_is_zero():
+    job = good_job()
+    words = job.desc_words()
+    words[3] = 0x80000000
+    mem = uj.DictMemory()
+    mem.load(job)
+    res = um.run_job(words, mem)
+    assert res.code == um.ST_OK and not res.status & um.BIT_CONVERGED
+
+
+def test_footprint_and_image():
+    rng = np.random.default_rng(22)
+    job = uj.random_job(rng, 5, [(1, 1), (2, 2)], base=0x20000)
+    res = model_of(job)
+    want = set(range(job.v_out_addr, job.v_out_addr + 3))
+    want |= set(range(job.v_out_addr + 64, job.v_out_addr + 64 + 4 * 3 * 5))
+    want |= set(range(job.rec_addr, job.rec_addr + 64))
+    assert res.footprint() == want
+    assert np.linalg.norm(res.v_emitted() - res.v) <= 2.0**-14 * np.linalg.norm(res.v) * 4
+
+
+def test_review_case_large_budget():
+    rng = np.random.default_rng(23)
+    job = uj.random_job(rng, 64, [(4, 1)] * 16, snr_db=-5.0, spread_db=40.0, power=1024.0, iters=8, rounds=6)
+    res = model_of(job)
+    check_invariants(res)
+
+
+@pytest.mark.parametrize("seed", [24, 25, 26])
+def test_review_case_mixed_users(seed):
+    rng = np.random.default_rng(seed)
+    job = uj.random_job(rng, 8, [(1, 1), (2, 2), (2, 2)], snr_db=0.0, spread_db=40.0, iters=8, rounds=6)
+    res = model_of(job)
+    check_invariants(res)
+    for v, mu in zip(res.v_history[1:], res.mus[1:]):
+        if mu > 0.0:
+            assert um.power(v) >= 0.97 * job.power
+
+
+# bus errors
+
+def error_case(ranges_of, warm=False):
+    rng = np.random.default_rng(27)
+    job = uj.random_job(rng, 8, [(2, 1), (2, 1)], warm=warm, iters=2, rounds=3, tag=0x55, base=0x50000)
+    mem = uj.DictMemory()
+    mem.load(job)
+    return job, um.run_job_at(job.desc_addr, mem, um.LARGE, ranges_of(job))
+
+
+def test_descriptor_read_error():
+    job, res = error_case(lambda j: [(j.desc_addr + 316, j.desc_addr + 320)])
+    assert res.completion == (0, um.ST_DESC_ERROR) and res.footprint() == set()
+
+
+@pytest.mark.parametrize("warm", [False, True])
+def test_channel_read_error(warm):
+    if warm:
+        job, res = error_case(lambda j: [(j.v_in_addr + 64, j.v_in_addr + 65)], warm=True)
+    else:
+        job, res = error_case(lambda j: [(j.h_addr + 64 + 4 * 4 * 8 - 4, j.h_addr + 64 + 4 * 4 * 8)])
+    assert res.status == um.ST_READ_ERROR and res.tag == 0x55
+    assert res.record_words == [um.ST_READ_ERROR, 0x55] + [0] * 14
+    assert res.footprint() == set(range(job.rec_addr, job.rec_addr + 64))
+
+
+def test_no_error_next_to_the_channel():
+    job, res = error_case(lambda j: [(j.h_addr + 64 + 4 * 4 * 8, j.h_addr + 64 + 4 * 4 * 8 + 4),
+                                     (j.v_in_addr, j.v_in_addr + 64)])
+    assert res.code == um.ST_OK
+
+
+def test_write_errors():
+    job, res = error_case(lambda j: [(j.v_out_addr + 64 + 4 * 8 * 2 - 1, j.v_out_addr + 64 + 4 * 8 * 2)])
+    assert res.code == um.ST_WRITE_ERROR and res.v_failed and res.n == 2
+    assert res.record_words[0] == res.status
+    job, res = error_case(lambda j: [(j.v_out_addr + 2, j.v_out_addr + 64)])
+    assert res.code == um.ST_OK
+    job, res = error_case(lambda j: [(j.rec_addr + 63, j.rec_addr + 64)])
+    assert res.code == um.ST_WRITE_ERROR and res.rec_failed and not res.v_failed

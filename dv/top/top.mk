@@ -1,0 +1,36 @@
+TOP_TESTS += model-test test-top test-top-small test-top-verilator
+
+TOP_PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model
+TOP_VERILATOR_TEST ?= test_smoke_job
+TOP_VERILATOR_FILES ?= $(ROOT)/dv/sim_large.f
+
+.PHONY: model-test test-top test-top-small test-top-verilator
+
+# the model's matrices are small, and a threaded BLAS only adds contention
+model-test test-top test-top-small test-top-verilator: export OPENBLAS_NUM_THREADS = 1
+model-test test-top test-top-small test-top-verilator: export OMP_NUM_THREADS = 1
+
+# pytest exits 5 when it collects nothing, which fails the recipe as any other non-zero code
+model-test:
+	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=$(TOP_PYTHONPATH) \
+	  $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py $(ROOT)/dv/top/test_check.py
+
+test-top:
+	$(call sim_cocotb,$(ROOT)/build/top,ust_top,-F $(ROOT)/dv/sim_large.f,test_top,$(TOP_PYTHONPATH))
+
+test-top-small:
+	$(call sim_cocotb,$(ROOT)/build/top-small,ust_top,-F $(ROOT)/dv/sim_small.f,test_top,$(TOP_PYTHONPATH))
+
+# one test of the same testbench under Verilator, which also counts line coverage; the model
+# is compiled unoptimized because the C++ build, not the short run, takes the time
+test-top-verilator:
+	rm -rf $(ROOT)/build/top-verilator && mkdir -p $(ROOT)/build/top-verilator
+	cd $(ROOT)/build/top-verilator && PYTHONPATH=$(TOP_PYTHONPATH) COCOTB_RANDOM_SEED=1 \
+	  COMPILE_ARGS="-F $(TOP_VERILATOR_FILES) --assert --timing --coverage-line -Wno-fatal" \
+	  $(MAKE) -f $$(cocotb-config --makefiles)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
+	  COCOTB_TOPLEVEL=ust_top COCOTB_TEST_MODULES=test_top COCOTB_TEST_FILTER=$(TOP_VERILATOR_TEST) \
+	  COCOTB_RESULTS_FILE=results.xml SIM_BUILD=sim_build VERILOG_SOURCES= \
+	  BUILD_ARGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  > sim.log 2>&1; rc=$$?; tail -n 4 sim.log; \
+	  if [ $$rc -ne 0 ]; then echo "verilator run exited $$rc, see build/top-verilator/sim.log"; exit 1; fi
+	$(PYTHON) dv/check_results.py $(ROOT)/build/top-verilator/results.xml
