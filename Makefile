@@ -9,7 +9,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(sort $(wildcard dv/top/*.mk))
-include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk)
+include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
 
 .PHONY: all check lint elab test mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
