@@ -168,7 +168,7 @@ every other:
 (``mem_vexp``, 8 bits per column, buffer 0 in the low half). ``ctl_mem_vexp_clear`` with
 ``ctl_mem_vexp_buf`` clears one buffer's trackers, and ``ust_ctl`` does so one cycle before every
 op that rewrites a V buffer. A write in the cycle of a clear counts after it. The trackers show a
-write three cycles after its request.
+write four cycles after its request.
 
 Lane array
 ----------

@@ -24,7 +24,7 @@ localparam [UST_WIDE_W-1:0] UST_WIDE_SAT = 32'h7f80_0000;
 localparam UST_ADD_LAT = 4;
 localparam UST_MUL_LAT = 3;
 localparam UST_CMUL_LAT = UST_MUL_LAT + UST_ADD_LAT;
-localparam UST_RSQRT_LAT = 12;
+localparam UST_RSQRT_LAT = 10;
 localparam UST_LOG2_LAT = 8;
 localparam UST_RD_LAT = 2;
 

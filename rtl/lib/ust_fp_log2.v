@@ -14,14 +14,18 @@ module ust_fp_log2 (
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
   localparam INDEX_W = 6;
   localparam T_W = UST_WIDE_FRAC_W - INDEX_W;
-  localparam T_LO_W = 8;
-  localparam T_HI_W = T_W - T_LO_W;
+  localparam Q_LO_W = 8;
+  localparam SLICE_W = 6;
   localparam C0_W = 31;
   localparam C1_W = 26;
   localparam C2_W = 19;
   localparam VALUE_FRAC_W = C0_W - 1;
+  localparam QUAD_PART_W = C2_W + T_W - Q_LO_W + 1;
   localparam INNER_W = C1_W + 1;
-  localparam PART_W = INNER_W + T_HI_W + 1;
+  localparam INNER_SUM_W = INNER_W + T_W;
+  localparam TOP_W = T_W - 2 * SLICE_W;
+  localparam LOWER_W = INNER_W / 2;
+  localparam UPPER_W = INNER_W - LOWER_W;
   localparam FIXED_W = UST_EXP_W + VALUE_FRAC_W;
   localparam SUM_W = FIXED_W + T_W;
   localparam LZC_W = 6;
@@ -95,12 +99,9 @@ module ust_fp_log2 (
     log_sat_s1 <= log_sat;
   end
 
-  // stage 2: c2 t
-  // The low product bits here and in stage 5 are dropped, which floors the result as the table
-  // generator assumes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [C2_W+T_W:0] log_quad_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // stage 2: c2 t in two parts of t
+  reg signed [QUAD_PART_W-1:0] log_quad_hi_s2;
+  reg signed [QUAD_PART_W-1:0] log_quad_lo_s2;
   reg [VALUE_FRAC_W-1:0] log_c0_s2;
   reg signed [C1_W-1:0] log_c1_s2;
   reg [T_W-1:0] log_t_s2;
@@ -109,7 +110,8 @@ module ust_fp_log2 (
   reg log_sat_s2;
 
   always @(posedge clk) begin
-    log_quad_s2 <= log_c2_s1 * $signed({1'b0, log_t_s1});
+    log_quad_hi_s2 <= log_c2_s1 * $signed({1'b0, log_t_s1[T_W-1:Q_LO_W]});
+    log_quad_lo_s2 <= log_c2_s1 * $signed({2'b00, log_t_s1[Q_LO_W-1:0]});
     log_c0_s2 <= log_c0_s1[VALUE_FRAC_W-1:0];
     log_c1_s2 <= log_c1_s1;
     log_t_s2 <= log_t_s1;
@@ -119,37 +121,63 @@ module ust_fp_log2 (
   end
 
   // stage 3: c1 + c2 t
-  wire signed [INNER_W-1:0] log_quad_top = {
-    {(INNER_W - C2_W - 1) {log_quad_s2[C2_W+T_W]}}, log_quad_s2[C2_W+T_W:T_W]
+  // The low bits of c2 t are dropped here and after the sum of stage 5, which floors the
+  // result as the table generator assumes.
+  wire signed [INNER_SUM_W-1:0] log_quad_hi = {
+    {(INNER_SUM_W - QUAD_PART_W - Q_LO_W) {log_quad_hi_s2[QUAD_PART_W-1]}},
+    log_quad_hi_s2,
+    {Q_LO_W{1'b0}}
   };
+  wire signed [INNER_SUM_W-1:0] log_quad_lo = {
+    {(INNER_SUM_W - QUAD_PART_W) {log_quad_lo_s2[QUAD_PART_W-1]}}, log_quad_lo_s2
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [INNER_SUM_W-1:0] log_inner_sum = $signed(
+      {log_c1_s2[C1_W-1], log_c1_s2, {T_W{1'b0}}}
+  ) + log_quad_hi + log_quad_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [INNER_W-1:0] log_inner_s3;
+  (* keep *) reg [T_W-1:0] log_t_upper_s3;
+  (* keep *) reg [T_W-1:0] log_t_lower_s3;
   reg [VALUE_FRAC_W-1:0] log_c0_s3;
-  reg [T_W-1:0] log_t_s3;
   reg [UST_EXP_W-1:0] log_int_s3;
   reg log_nonpos_s3;
   reg log_sat_s3;
 
+  // t is held twice, once for each half of c1 + c2 t, to halve the load on each bit
   always @(posedge clk) begin
-    log_inner_s3 <= log_c1_s2 + log_quad_top;
+    log_inner_s3 <= log_inner_sum[INNER_SUM_W-1:T_W];
+    log_t_upper_s3 <= log_t_s2;
+    log_t_lower_s3 <= log_t_s2;
     log_c0_s3 <= log_c0_s2;
-    log_t_s3 <= log_t_s2;
     log_int_s3 <= log_int_s2;
     log_nonpos_s3 <= log_nonpos_s2;
     log_sat_s3 <= log_sat_s2;
   end
 
-  // stage 4: (c1 + c2 t) t in two parts of t
-  reg signed [PART_W-1:0] log_part_hi_s4;
-  reg signed [PART_W-1:0] log_part_lo_s4;
+  // stage 4: (c1 + c2 t) t in six parts, two halves of c1 + c2 t by three slices of t
+  wire signed [UPPER_W-1:0] log_upper = log_inner_s3[INNER_W-1:LOWER_W];
+  wire [LOWER_W-1:0] log_lower = log_inner_s3[LOWER_W-1:0];
+
+  reg signed [UPPER_W+TOP_W-1:0] log_part_uh_s4;
+  reg signed [UPPER_W+SLICE_W:0] log_part_um_s4;
+  reg signed [UPPER_W+SLICE_W:0] log_part_ul_s4;
+  reg [LOWER_W+TOP_W-1:0] log_part_lh_s4;
+  reg [LOWER_W+SLICE_W-1:0] log_part_lm_s4;
+  reg [LOWER_W+SLICE_W-1:0] log_part_ll_s4;
   reg [VALUE_FRAC_W-1:0] log_c0_s4;
   reg [UST_EXP_W-1:0] log_int_s4;
   reg log_nonpos_s4;
   reg log_sat_s4;
 
   always @(posedge clk) begin
-    log_part_hi_s4 <= log_inner_s3 * $signed({1'b0, log_t_s3[T_W-1:T_LO_W]});
-    log_part_lo_s4 <= log_inner_s3 * $signed({2'b00, log_t_s3[T_LO_W-1:0]});
+    log_part_uh_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[T_W-1:2*SLICE_W]});
+    log_part_um_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[2*SLICE_W-1:SLICE_W]});
+    log_part_ul_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[SLICE_W-1:0]});
+    log_part_lh_s4 <= log_lower * log_t_lower_s3[T_W-1:2*SLICE_W];
+    log_part_lm_s4 <= log_lower * log_t_lower_s3[2*SLICE_W-1:SLICE_W];
+    log_part_ll_s4 <= log_lower * log_t_lower_s3[SLICE_W-1:0];
     log_c0_s4 <= log_c0_s3;
     log_int_s4 <= log_int_s3;
     log_nonpos_s4 <= log_nonpos_s3;
@@ -157,37 +185,62 @@ module ust_fp_log2 (
   end
 
   // stage 5: e + c0 + (c1 + c2 t) t in fixed point, e and c0 side by side
-  wire signed [SUM_W-1:0] log_part_hi = {
-    {(SUM_W - PART_W - T_LO_W) {log_part_hi_s4[PART_W-1]}}, log_part_hi_s4, {T_LO_W{1'b0}}
+  wire signed [SUM_W-1:0] log_part_uh = {
+    {(SUM_W - UPPER_W - TOP_W - LOWER_W - 2 * SLICE_W) {log_part_uh_s4[UPPER_W+TOP_W-1]}},
+    log_part_uh_s4,
+    {(LOWER_W + 2 * SLICE_W) {1'b0}}
   };
-  wire signed [SUM_W-1:0] log_part_lo = {
-    {(SUM_W - PART_W) {log_part_lo_s4[PART_W-1]}}, log_part_lo_s4
+  wire signed [SUM_W-1:0] log_part_um = {
+    {(SUM_W - UPPER_W - SLICE_W - 1 - LOWER_W - SLICE_W) {log_part_um_s4[UPPER_W+SLICE_W]}},
+    log_part_um_s4,
+    {(LOWER_W + SLICE_W) {1'b0}}
   };
+  wire signed [SUM_W-1:0] log_part_ul = {
+    {(SUM_W - UPPER_W - SLICE_W - 1 - LOWER_W) {log_part_ul_s4[UPPER_W+SLICE_W]}},
+    log_part_ul_s4,
+    {LOWER_W{1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_part_lh = {
+    {(SUM_W - LOWER_W - TOP_W - 2 * SLICE_W) {1'b0}}, log_part_lh_s4, {(2 * SLICE_W) {1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_part_lm = {
+    {(SUM_W - LOWER_W - 2 * SLICE_W) {1'b0}}, log_part_lm_s4, {SLICE_W{1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_part_ll = {{(SUM_W - LOWER_W - SLICE_W) {1'b0}}, log_part_ll_s4};
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] log_sum = $signed(
       {log_int_s4, log_c0_s4, {T_W{1'b0}}}
-  ) + log_part_hi + log_part_lo;
+  ) + log_part_uh + log_part_um + log_part_ul + log_part_lh + log_part_lm + log_part_ll;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed [FIXED_W-1:0] log_fixed_s5;
+  // the sign is held twice, one copy for each half of the magnitude
+  reg [FIXED_W-1:0] log_fixed_s5;
+  (* keep *) reg log_neg_upper_s5;
+  (* keep *) reg log_neg_lower_s5;
   reg log_nonpos_s5;
   reg log_sat_s5;
 
   always @(posedge clk) begin
     log_fixed_s5 <= log_sum[SUM_W-1:T_W];
+    log_neg_upper_s5 <= log_sum[SUM_W-1];
+    log_neg_lower_s5 <= log_sum[SUM_W-1];
     log_nonpos_s5 <= log_nonpos_s4;
     log_sat_s5 <= log_sat_s4;
   end
 
   // stage 6: magnitude
+  wire [FIXED_W-1:0] log_flip = {
+    {(FIXED_W - FIXED_W / 2) {log_neg_upper_s5}}, {(FIXED_W / 2) {log_neg_lower_s5}}
+  };
+
   reg [FIXED_W-1:0] log_mag_s6;
   reg log_sign_s6;
   reg log_nonpos_s6;
   reg log_sat_s6;
 
   always @(posedge clk) begin
-    log_mag_s6 <= log_fixed_s5[FIXED_W-1] ? -log_fixed_s5 : log_fixed_s5;
-    log_sign_s6 <= log_fixed_s5[FIXED_W-1];
+    log_mag_s6 <= (log_fixed_s5 ^ log_flip) + {{(FIXED_W - 1) {1'b0}}, log_neg_lower_s5};
+    log_sign_s6 <= log_neg_upper_s5;
     log_nonpos_s6 <= log_nonpos_s5;
     log_sat_s6 <= log_sat_s5;
   end

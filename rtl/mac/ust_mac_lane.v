@@ -20,6 +20,7 @@ module ust_mac_lane (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOTS = 8;
+  localparam SIGN_BIT = UST_WIDE_W - 1;
 
   input clk;
   input rst_n;
@@ -35,26 +36,83 @@ module ust_mac_lane (
   output [UST_CWIDE_W-1:0] mac_sum;
   output reg [UST_CWIDE_W-1:0] mac_slot_q;
 
-  // operand registers
-  reg [UST_CWIDE_W-1:0] mac_a_s4;
-  reg [UST_CWIDE_W-1:0] mac_b_s4;
-  reg mac_conj_s4;
+  // operand registers, one copy for each multiplier
+  // Each half of a and b feeds two multipliers, which loaded a single register with 28 pins.
+  // The copies carry keep because synthesis merges equal registers otherwise.
+  (* keep *) reg [UST_WIDE_W-1:0] mac_a_rr_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_b_rr_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_a_ii_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_b_ii_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_a_ri_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_b_ri_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_a_ir_s4;
+  (* keep *) reg [UST_WIDE_W-1:0] mac_b_ir_s4;
+
+  wire [UST_WIDE_W-1:0] mac_a_real = mac_a[UST_WIDE_W-1:0];
+  wire [UST_WIDE_W-1:0] mac_a_imag = mac_a[UST_CWIDE_W-1:UST_WIDE_W];
+  wire [UST_WIDE_W-1:0] mac_b_real = mac_b[UST_WIDE_W-1:0];
+  wire [UST_WIDE_W-1:0] mac_b_imag = {
+    mac_b[UST_CWIDE_W-1] ^ mac_conj, mac_b[UST_CWIDE_W-2:UST_WIDE_W]
+  };
 
   always @(posedge clk) begin
-    mac_a_s4 <= mac_a;
-    mac_b_s4 <= mac_b;
-    mac_conj_s4 <= mac_conj;
+    mac_a_rr_s4 <= mac_a_real;
+    mac_b_rr_s4 <= mac_b_real;
+    mac_a_ii_s4 <= mac_a_imag;
+    mac_b_ii_s4 <= mac_b_imag;
+    mac_a_ri_s4 <= mac_a_real;
+    mac_b_ri_s4 <= mac_b_imag;
+    mac_a_ir_s4 <= mac_a_imag;
+    mac_b_ir_s4 <= mac_b_real;
   end
 
-  // product
+  // product, as in ust_cmul
+  wire [ UST_WIDE_W-1:0] mac_rr;
+  wire [ UST_WIDE_W-1:0] mac_ii;
+  wire [ UST_WIDE_W-1:0] mac_ri;
+  wire [ UST_WIDE_W-1:0] mac_ir;
   wire [UST_CWIDE_W-1:0] mac_prod;
 
-  ust_cmul u_cmul (
+  ust_fp_mul u_mul_rr (
       .clk(clk),
-      .a(mac_a_s4),
-      .b(mac_b_s4),
-      .conj_b(mac_conj_s4),
-      .y(mac_prod)
+      .a  (mac_a_rr_s4),
+      .b  (mac_b_rr_s4),
+      .y  (mac_rr)
+  );
+
+  ust_fp_mul u_mul_ii (
+      .clk(clk),
+      .a  (mac_a_ii_s4),
+      .b  (mac_b_ii_s4),
+      .y  (mac_ii)
+  );
+
+  ust_fp_mul u_mul_ri (
+      .clk(clk),
+      .a  (mac_a_ri_s4),
+      .b  (mac_b_ri_s4),
+      .y  (mac_ri)
+  );
+
+  ust_fp_mul u_mul_ir (
+      .clk(clk),
+      .a  (mac_a_ir_s4),
+      .b  (mac_b_ir_s4),
+      .y  (mac_ir)
+  );
+
+  ust_fp_add u_add_real (
+      .clk(clk),
+      .a  (mac_rr),
+      .b  ({~mac_ii[SIGN_BIT], mac_ii[SIGN_BIT-1:0]}),
+      .y  (mac_prod[UST_WIDE_W-1:0])
+  );
+
+  ust_fp_add u_add_imag (
+      .clk(clk),
+      .a  (mac_ri),
+      .b  (mac_ir),
+      .y  (mac_prod[UST_CWIDE_W-1:UST_WIDE_W])
   );
 
   // Four dot products rotate through the adder, so its output is the running sum of the

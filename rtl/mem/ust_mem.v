@@ -66,6 +66,8 @@ module ust_mem (
   localparam FP_BUS_W = UST_LANES * UST_CFP24_W;
   localparam CRD_BUS_W = UST_LANES * CRD_W;
   localparam EXP_BUS_W = UST_LANES * UST_EXP_W;
+  localparam VEXP_CUT = 4;
+  localparam VEXP_TREE_W = VEXP_CUT * UST_EXP_W;
   localparam VEXP_W = UST_L_MAX * UST_EXP_W;
   localparam KIND_1P = 0;
   localparam KIND_1R1W = 1;
@@ -686,7 +688,7 @@ module ust_mem (
     end
   end
 
-  // V column exponent trackers, three cycles behind the write
+  // V column exponent trackers, four cycles behind the write
   generate
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_vexp
       wire [EXP_BUS_W-1:0] vexp_bank_re;
@@ -698,9 +700,15 @@ module ust_mem (
       reg vexp_clear_s1;
       reg vexp_col_s1;
       reg [UST_IDX_W-1:0] vexp_major_s1;
-      reg [VEXP_W-1:0] vexp_upd_s2;
+      reg [VEXP_TREE_W-1:0] vexp_tree_s2;
+      reg [VEXP_W-1:0] vexp_row_s2;
+      reg vexp_col_s2;
+      reg [UST_IDX_W-1:0] vexp_major_s2;
       reg vexp_wr_s2;
       reg vexp_clear_s2;
+      reg [VEXP_W-1:0] vexp_upd_s3;
+      reg vexp_wr_s3;
+      reg vexp_clear_s3;
       reg [VEXP_W-1:0] vexp_track;
       wire vexp_wr = |mem_v_wr_en[buffer];
       wire vexp_col = mem_dma_wr_v[buffer] ? dma_mem_col : mac_memw_col;
@@ -727,11 +735,15 @@ module ust_mem (
           vexp_clear_s1 <= 1'b0;
           vexp_wr_s2 <= 1'b0;
           vexp_clear_s2 <= 1'b0;
+          vexp_wr_s3 <= 1'b0;
+          vexp_clear_s3 <= 1'b0;
         end else begin
           vexp_wr_s1 <= vexp_wr;
           vexp_clear_s1 <= ctl_mem_vexp_clear && (ctl_mem_vexp_buf == buffer);
           vexp_wr_s2 <= vexp_wr_s1;
           vexp_clear_s2 <= vexp_clear_s1;
+          vexp_wr_s3 <= vexp_wr_s2;
+          vexp_clear_s3 <= vexp_clear_s2;
         end
       end
 
@@ -742,13 +754,14 @@ module ust_mem (
         vexp_major_s1 <= vexp_major;
       end
 
-      // a column write reduces all banks to one column
+      // A column write reduces all banks to one column. The tree is cut after its first levels
+      // to keep the lane compares and the column select in separate cycles.
       wire [UST_EXP_W-1:0] vexp_tree[0:2*UST_LANES-2];
 
       for (lane = 0; lane < UST_LANES; lane = lane + 1) begin : g_leaf
         assign vexp_tree[UST_LANES-1+lane] = vexp_bank_max[lane*UST_EXP_W+:UST_EXP_W];
       end
-      for (lane = 0; lane < UST_LANES - 1; lane = lane + 1) begin : g_node
+      for (lane = VEXP_CUT - 1; lane < UST_LANES - 1; lane = lane + 1) begin : g_node
         wire [UST_EXP_W-1:0] node_left = vexp_tree[2*lane+1];
         wire [UST_EXP_W-1:0] node_right = vexp_tree[2*lane+2];
         assign vexp_tree[lane] = (node_left > node_right) ? node_left : node_right;
@@ -769,25 +782,49 @@ module ust_mem (
           .data_out(vexp_row_exp)
       );
 
+      for (lane = 0; lane < VEXP_CUT; lane = lane + 1) begin : g_cut
+        always @(posedge clk) begin
+          vexp_tree_s2[lane*UST_EXP_W+:UST_EXP_W] <= vexp_tree[VEXP_CUT-1+lane];
+        end
+      end
+
+      always @(posedge clk) begin
+        vexp_row_s2 <= vexp_row_exp[VEXP_W-1:0];
+        vexp_col_s2 <= vexp_col_s1;
+        vexp_major_s2 <= vexp_major_s1;
+      end
+
+      // rest of the tree
+      wire [UST_EXP_W-1:0] vexp_top[0:2*VEXP_CUT-2];
+
+      for (lane = 0; lane < VEXP_CUT; lane = lane + 1) begin : g_top_leaf
+        assign vexp_top[VEXP_CUT-1+lane] = vexp_tree_s2[lane*UST_EXP_W+:UST_EXP_W];
+      end
+      for (lane = 0; lane < VEXP_CUT - 1; lane = lane + 1) begin : g_top_node
+        wire [UST_EXP_W-1:0] node_left = vexp_top[2*lane+1];
+        wire [UST_EXP_W-1:0] node_right = vexp_top[2*lane+2];
+        assign vexp_top[lane] = (node_left > node_right) ? node_left : node_right;
+      end
+
       for (column = 0; column < UST_L_MAX; column = column + 1) begin : g_col
-        wire col_hit = (vexp_major_s1 == column);
-        wire [UST_EXP_W-1:0] col_upd = vexp_col_s1 ? (col_hit ? vexp_tree[0] : {UST_EXP_W{1'b0}}) :
-            vexp_row_exp[column*UST_EXP_W+:UST_EXP_W];
-        wire [UST_EXP_W-1:0] col_old = vexp_clear_s2 ? {UST_EXP_W{1'b0}} :
+        wire col_hit = (vexp_major_s2 == column);
+        wire [UST_EXP_W-1:0] col_upd = vexp_col_s2 ? (col_hit ? vexp_top[0] : {UST_EXP_W{1'b0}}) :
+            vexp_row_s2[column*UST_EXP_W+:UST_EXP_W];
+        wire [UST_EXP_W-1:0] col_old = vexp_clear_s3 ? {UST_EXP_W{1'b0}} :
             vexp_track[column*UST_EXP_W+:UST_EXP_W];
-        wire [UST_EXP_W-1:0] col_new = vexp_upd_s2[column*UST_EXP_W+:UST_EXP_W];
+        wire [UST_EXP_W-1:0] col_new = vexp_upd_s3[column*UST_EXP_W+:UST_EXP_W];
 
         always @(posedge clk) begin
-          vexp_upd_s2[column*UST_EXP_W+:UST_EXP_W] <= col_upd;
+          vexp_upd_s3[column*UST_EXP_W+:UST_EXP_W] <= col_upd;
         end
 
         // a write of the clear cycle lands after the clear
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             vexp_track[column*UST_EXP_W+:UST_EXP_W] <= {UST_EXP_W{1'b0}};
-          end else if (vexp_clear_s2 || vexp_wr_s2) begin
+          end else if (vexp_clear_s3 || vexp_wr_s3) begin
             vexp_track[column*UST_EXP_W+:UST_EXP_W] <=
-                (vexp_wr_s2 && col_new > col_old) ? col_new : col_old;
+                (vexp_wr_s3 && col_new > col_old) ? col_new : col_old;
           end
         end
       end

@@ -64,12 +64,21 @@ module ust_mem_addr (
   // element (r, c) sits in bank (r + c) mod lanes for rows and columns alike
   assign rot = major[LANE_W-1:0] + minor[LANE_W-1:0];
 
+  // Bank b holds the element at minor + ((b - rot) mod lanes). Its low bits are
+  // (b - major) mod lanes, and its top bits are those of minor, plus one where the low bits of
+  // minor pass b - major. This keeps the two sums on rot off the path from minor.
+  wire [LANE_W-1:0] addr_minor_lo = minor[LANE_W-1:0];
+  wire [CRD_W-LANE_W-1:0] addr_minor_hi = {1'b0, minor[UST_IDX_W-1:LANE_W]};
+
   genvar bank;
   generate
     for (bank = 0; bank < UST_LANES; bank = bank + 1) begin : g_bank
       localparam [LANE_W-1:0] BANK = bank;
-      wire [LANE_W-1:0] bank_lane = BANK - rot;
-      wire [ CRD_W-1:0] bank_along = {1'b0, minor} + {{(CRD_W - LANE_W) {1'b0}}, bank_lane};
+      wire [LANE_W-1:0] bank_base = BANK - major[LANE_W-1:0];
+      wire bank_wrap = addr_minor_lo > bank_base;
+      wire [CRD_W-1:0] bank_along = {
+        addr_minor_hi + {{(CRD_W - LANE_W - 1) {1'b0}}, bank_wrap}, bank_base
+      };
 
       assign bank_row[bank*CRD_W+:CRD_W] = col ? bank_along : addr_major;
       assign bank_col[bank*CRD_W+:CRD_W] = col ? addr_major : bank_along;

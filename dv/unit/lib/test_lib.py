@@ -1,5 +1,7 @@
 import random
+import re
 from fractions import Fraction
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -9,10 +11,28 @@ from cocotb.triggers import FallingEdge
 import lib_ref
 import ust_fp
 
-ADD_LAT = 4
-MUL_LAT = 3
-CMUL_LAT = 7
 CLOCK_NS = 2.5
+
+
+def header_latencies():
+    """Pipeline latencies as the shared format header defines them."""
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "include" / "ust_fmt.vh").read_text()
+    values = {}
+    for name, expr in re.findall(r"localparam\s+(UST_\w+_LAT)\s*=\s*([^;]+);", text):
+        for known, value in values.items():
+            expr = re.sub(rf"\b{known}\b", str(value), expr)
+        if not re.fullmatch(r"[0-9+\s]+", expr):
+            raise ValueError(f"cannot read {name} = {expr}")
+        values[name] = sum(int(term) for term in expr.split("+"))
+    return values
+
+
+LATENCY = header_latencies()
+ADD_LAT = LATENCY["UST_ADD_LAT"]
+MUL_LAT = LATENCY["UST_MUL_LAT"]
+CMUL_LAT = LATENCY["UST_CMUL_LAT"]
+RSQRT_LAT = LATENCY["UST_RSQRT_LAT"]
+LOG2_LAT = LATENCY["UST_LOG2_LAT"]
 
 WIDE_MIN = 0x0080_0000
 WIDE_MAX = 0x7F7F_FFFF
@@ -388,10 +408,6 @@ async def test_bf_converters(dut):
     for (a, e), (y,) in zip(vectors, results):
         tally.check((a, e), y, lib_ref.fp_to_bf(a, e), ust_fp.fp_to_bf(a, e))
     tally.done()
-
-
-RSQRT_LAT = 12
-LOG2_LAT = 8
 
 
 def positive_vectors(rng, count):

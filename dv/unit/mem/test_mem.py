@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge
 
 CLOCK_NS = 2.5
 RD_LAT = 2
-VEXP_LAT = 3
+VEXP_LAT = 4
 ROOT = Path(__file__).resolve().parents[3]
 
 RGN_H, RGN_V, RGN_G, RGN_GRAM, RGN_HVS = range(5)
