@@ -48,57 +48,26 @@ module ust_user (
   localparam DIM_W = UST_DIM_W;
   localparam USER_W = UST_USER_W;
   localparam LAYER_W = $clog2(UST_L_MAX);
+  localparam USER_SEL_W = $clog2(UST_K_MAX);
   localparam ROWBUF_DEPTH = 4 * UST_L_MAX;
   localparam T_DEPTH = 4 * UST_L_MAX;
   localparam T_ADDR_W = LAYER_W + 2;
   localparam D_W = 2 * CW;
-  localparam PC_W = 8;
-  localparam WORD_W = 29;
 
-  // register file map, shared with the microprogram
-  localparam RF_ADDR_W = 6;
-  localparam RF_REGS = 64;
-  localparam [RF_ADDR_W-1:0] RG_SIG = 6'd22;
-  localparam [RF_ADDR_W-1:0] RG_WSR = 6'd25;
-  localparam [RF_ADDR_W-1:0] RG_WSRP = 6'd26;
-  localparam [RF_ADDR_W-1:0] RG_THR = 6'd27;
-  localparam [RF_ADDR_W-1:0] RG_GUARDV = 6'd28;
-  localparam [RF_ADDR_W-1:0] RG_DIFF = 6'd29;
-  localparam [RF_ADDR_W-1:0] RG_THV = 6'd30;
-  localparam [RF_ADDR_W-1:0] RG_GUARDC = 6'd61;
-  localparam [RF_ADDR_W-1:0] RG_ONE = 6'd62;
-  localparam [RF_ADDR_W-1:0] RG_ZERO = 6'd63;
-
-  // 1 - 2^-10
-  localparam [W-1:0] GUARD_FACTOR = 32'h3f7f_c000;
-
-  // microprogram word
-  localparam [2:0] OP_END = 3'd0;
-  localparam [2:0] OP_CMUL = 3'd1;
-  localparam [2:0] OP_CADD = 3'd2;
-  localparam [2:0] OP_RSQ = 3'd3;
-  localparam [2:0] OP_LOG = 3'd4;
-  localparam [2:0] OP_STT = 3'd5;
-  localparam [2:0] OP_STD = 3'd6;
-
-  // users run through the microprogram in lockstep groups of this size
+  // groups of four users, filled two at a time, run on either core
   localparam CTX = 4;
   localparam CTX_W = 2;
-  localparam PHYS_W = CTX_W + RF_ADDR_W;
-  localparam RF_DEPTH = CTX * RF_REGS;
-  localparam [RF_ADDR_W-1:0] RG_SHARED_LO = 6'd25;
-  localparam [RF_ADDR_W-1:0] RG_SHARED_HI = 6'd30;
-  localparam [CTX_W-1:0] CTX_LAST = {CTX_W{1'b1}};
-  localparam integer IX_X00 = 14;
-  localparam integer IX_SIG = 22;
-  localparam integer IX_ALPHA = 23;
+  localparam R_REGS = 10;
+  localparam X_REGS = 8;
 
-  // cycles per layer, long enough for a sum to come back through the adder before its next
-  // term; the ten pairs of four rows fit in it two at a time
-  localparam [2:0] ACC_PERIOD = UST_ADD_LAT + 2;
+  // cycles per layer, enough for a sum to leave the adder as its next term reads it, and for
+  // the ten pairs of four rows on two lanes
+  localparam integer ACC_SPAN = UST_ADD_LAT + 1;
+  localparam integer ACC_CYCLES = (ACC_SPAN > 5) ? ACC_SPAN : 5;
+  localparam [2:0] ACC_PERIOD = ACC_CYCLES[2:0];
   localparam [4:0] DRAIN_CYCLES = UST_CMUL_LAT + UST_ADD_LAT + 3;
 
-  // front end: rows and R'
+  // front end states
   localparam [2:0] AC_IDLE = 3'd0;
   localparam [2:0] AC_SEL = 3'd1;
   localparam [2:0] AC_WAIT = 3'd2;
@@ -107,11 +76,12 @@ module ust_user (
   localparam [2:0] AC_DRAIN = 3'd5;
   localparam [2:0] AC_HOLD = 3'd6;
 
-  // back end: microprogram
-  localparam [2:0] PG_IDLE = 3'd0;
-  localparam [2:0] PG_WAIT = 3'd1;
-  localparam [2:0] PG_RUN = 3'd2;
-  localparam [2:0] PG_CHECK = 3'd3;
+  // iteration
+  localparam [1:0] JB_IDLE = 2'd0;
+  localparam [1:0] JB_RUN = 2'd1;
+  localparam [1:0] JB_FIN = 2'd2;
+  localparam [1:0] JB_CHECK = 2'd3;
+
 
   input clk;
   input rst_n;
@@ -158,12 +128,6 @@ module ust_user (
   output reg user_converged;
   output reg user_numeric;
 
-  function wide_nonpos;
-    input [W-1:0] x;
-    begin
-      wide_nonpos = x[W-1] | (x[W-2:UST_WIDE_FRAC_W] == {UST_EXP_W{1'b0}});
-    end
-  endfunction
 
   // a < b on wide patterns, zero of either sign equal to zero
   function wide_lt;
@@ -188,84 +152,17 @@ module ust_user (
     end
   endfunction
 
-
-  // front end state
-  reg [2:0] acc_state;
-  reg [USER_W-1:0] acc_user;
-  reg [CTX_W-1:0] acc_ctx;
-  reg acc_last;
-  reg acc_partial;
-  reg [2:0] acc_nrx;
-  reg acc_d2;
-  reg [DIM_W-1:0] acc_row0;
-  reg [LAYER_W-1:0] acc_layer0;
-  wire [LAYER_W-1:0] acc_layer1 = acc_layer0 + 1'b1;
-  reg [2:0] load_count;
-  reg [DIM_W-1:0] acc_layer;
-  reg [2:0] acc_slot;
-  reg [4:0] drain_count;
-
-  // group handed from the front end to the back end
-  reg [CTX-1:0] group_valid;
-  reg [CTX-1:0] group_d2;
-  reg [LAYER_W*CTX-1:0] group_layer0;
-  reg [W*CTX-1:0] group_alpha;
-  reg [W*CTX-1:0] group_sigma2;
-
-  // back end state
-  reg [2:0] prog_state;
-  reg prog_fin;
-  reg prog_last;
-  reg user_iter_ge2;
-  reg [PC_W-1:0] prog_pc;
-  reg [CTX_W-1:0] prog_ctx;
-  reg [CTX-1:0] prog_valid;
-  reg [CTX-1:0] prog_d2;
-  reg [LAYER_W*CTX-1:0] prog_layer0;
-  reg [RF_DEPTH-1:0] prog_pending;
-
-  wire user_go = ctl_user_start && (acc_state == AC_IDLE) && (prog_state == PG_IDLE);
-
-  wire [2:0] sel_nrx = ctl_user_nrx[3*acc_user+:3];
-  wire [1:0] sel_nstr = ctl_user_nstr[2*acc_user+:2];
-  wire [DIM_W-1:0] sel_row0 = ctl_user_row0[DIM_W*acc_user+:DIM_W];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // layers and rows of a valid job stay below L_max and N_max
-  wire [DIM_W-1:0] sel_layer0 = ctl_user_layer0[DIM_W*acc_user+:DIM_W];
-  wire [DIM_W-1:0] load_major = acc_row0 + {{(DIM_W - 3) {1'b0}}, load_count};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [W-1:0] sel_alpha = ctl_user_alpha[W*acc_user+:W];
-  wire [W-1:0] sel_sigma2 = ctl_user_sigma2[W*acc_user+:W];
-  wire acc_init = (acc_state == AC_SEL);
-  wire take = (acc_state == AC_HOLD) && (prog_state == PG_WAIT);
-
-  // row load
-  reg [UST_RD_LAT-1:0] load_vld_pipe;
-  reg [2*UST_RD_LAT-1:0] load_row_pipe;
-  wire [DIM_W:0] acc_rows_end = {1'b0, acc_row0} + {{(DIM_W - 2) {1'b0}}, acc_nrx};
-  wire acc_rows_ready = ({1'b0, mac_hv_rows} >= acc_rows_end);
-  wire load_issue = (acc_state == AC_LOAD) && (load_count != acc_nrx);
-  wire load_capture = load_vld_pipe[UST_RD_LAT-1];
-  wire [1:0] load_capture_row = load_row_pipe[2*UST_RD_LAT-1-:2];
-
-  assign user_mem_req = load_issue;
-  assign user_mem_region = UST_RGN_HVS;
-  assign user_mem_buf = 1'b0;
-  assign user_mem_col = 1'b0;
-  assign user_mem_major = load_major[UST_IDX_W-1:0];
-  assign user_mem_minor = {UST_IDX_W{1'b0}};
-
-  // accumulation of R', two pairs a cycle on two lanes
-  reg [3:0] acc_pairs;
-
-  always @(*) begin
-    case (acc_nrx)
-      3'd1: acc_pairs = 4'd1;
-      3'd2: acc_pairs = 4'd3;
-      3'd3: acc_pairs = 4'd6;
-      default: acc_pairs = 4'd10;
-    endcase
-  end
+  function [3:0] pair_count;
+    input [2:0] nrx;
+    begin
+      case (nrx)
+        3'd1: pair_count = 4'd1;
+        3'd2: pair_count = 4'd3;
+        3'd3: pair_count = 4'd6;
+        default: pair_count = 4'd10;
+      endcase
+    end
+  endfunction
 
   function [3:0] pair_rows;
     input [3:0] pair;
@@ -285,6 +182,108 @@ module ust_user (
     end
   endfunction
 
+  // front end state
+  reg [2:0] acc_state;
+  reg [USER_W-1:0] acc_user;
+  reg acc_half;
+  reg acc_two;
+  reg acc_last;
+  reg acc_partial;
+  reg acc_done;
+  reg [2:0] acc_nrx_a;
+  reg [2:0] acc_nrx_b;
+  reg acc_d2_a;
+  reg acc_d2_b;
+  reg [DIM_W-1:0] acc_row0;
+  reg [LAYER_W-1:0] acc_layer0_a;
+  reg [LAYER_W-1:0] acc_layer0_b;
+  reg [3:0] load_count;
+  reg [DIM_W-1:0] acc_layer;
+  reg [2:0] acc_slot;
+  reg [4:0] drain_count;
+
+  // group handed from the front end to a core
+  reg [CTX-1:0] group_valid;
+  reg [CTX-1:0] group_d2;
+  reg [LAYER_W*CTX-1:0] group_layer0;
+  reg [W*CTX-1:0] group_alpha;
+  reg [W*CTX-1:0] group_sigma2;
+
+  // iteration state
+  reg [1:0] job_state;
+  reg user_iter_ge2;
+
+  wire core0_idle;
+  wire core1_idle;
+  wire core0_done;
+  wire core_any_idle = core0_idle || core1_idle;
+  wire user_go = ctl_user_start && (job_state == JB_IDLE);
+  wire group_ready = (acc_state == AC_HOLD);
+  // the last group is split over both cores when it holds two users and both are free, to
+  // shorten the tail after the last HV pass. earlier groups stay whole, so a core is still
+  // free when the next pass delivers its rows.
+  wire group_split = acc_last && !acc_partial && (group_valid == 4'b0011) && core0_idle &&
+      core1_idle;
+  wire take0 = group_ready && core0_idle && (job_state == JB_RUN);
+  wire take1 = group_ready && core1_idle && (!core0_idle || group_split) && (job_state == JB_RUN);
+  wire take = take0 || take1;
+  wire [CTX-1:0] take0_valid = group_split ? 4'b0001 : group_valid;
+  wire [CTX-1:0] take1_valid = group_split ? 4'b0010 : group_valid;
+  wire fin_go = (job_state == JB_RUN) && acc_done && core0_idle && core1_idle;
+
+  // the pair of users in the front end
+  wire [USER_W-1:0] user_b = acc_user + 1'b1;
+  wire [CTX_W-1:0] ctx_a = {acc_half, 1'b0};
+  wire [CTX_W-1:0] ctx_b = {acc_half, 1'b1};
+  wire [DIM_W:0] users_next = {1'b0, {{(DIM_W - USER_W) {1'b0}}, acc_user}} +
+      {{(DIM_W - 1) {1'b0}}, 2'd2};
+  wire sel_two = (users_next <= {1'b0, ctl_job_k});
+
+  // the second user's index wraps past K_max only when there is no second user
+  wire [USER_SEL_W-1:0] sel_a = acc_user[USER_SEL_W-1:0];
+  wire [USER_SEL_W-1:0] sel_b = user_b[USER_SEL_W-1:0];
+  wire [2:0] sel_nrx_a = ctl_user_nrx[3*sel_a+:3];
+  wire [2:0] sel_nrx_b = ctl_user_nrx[3*sel_b+:3];
+  wire [1:0] sel_nstr_a = ctl_user_nstr[2*sel_a+:2];
+  wire [1:0] sel_nstr_b = ctl_user_nstr[2*sel_b+:2];
+  wire [DIM_W-1:0] sel_row0 = ctl_user_row0[DIM_W*sel_a+:DIM_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // layers and rows of a valid job stay below L_max and N_max
+  wire [DIM_W-1:0] sel_layer0_a = ctl_user_layer0[DIM_W*sel_a+:DIM_W];
+  wire [DIM_W-1:0] sel_layer0_b = ctl_user_layer0[DIM_W*sel_b+:DIM_W];
+  wire [DIM_W-1:0] load_major = acc_row0 + {{(DIM_W - 4) {1'b0}}, load_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [W-1:0] sel_alpha_a = ctl_user_alpha[W*sel_a+:W];
+  wire [W-1:0] sel_alpha_b = ctl_user_alpha[W*sel_b+:W];
+  wire [W-1:0] sel_sigma2_a = ctl_user_sigma2[W*sel_a+:W];
+  wire [W-1:0] sel_sigma2_b = ctl_user_sigma2[W*sel_b+:W];
+  wire acc_init = (acc_state == AC_SEL);
+  wire [LAYER_W-1:0] acc_layer1_a = acc_layer0_a + 1'b1;
+  wire [LAYER_W-1:0] acc_layer1_b = acc_layer0_b + 1'b1;
+
+  // row load, user a into the first row buffer and user b into the second
+  reg [UST_RD_LAT-1:0] load_vld_pipe;
+  reg [3*UST_RD_LAT-1:0] load_row_pipe;
+  wire [3:0] load_total = {1'b0, acc_nrx_a} + (acc_two ? {1'b0, acc_nrx_b} : 4'd0);
+  wire [DIM_W:0] acc_rows_end = {1'b0, acc_row0} + {{(DIM_W - 3) {1'b0}}, load_total};
+  wire acc_rows_ready = ({1'b0, mac_hv_rows} >= acc_rows_end);
+  wire load_issue = (acc_state == AC_LOAD) && (load_count != load_total);
+  wire load_to_b = (load_count >= {1'b0, acc_nrx_a});
+  wire [1:0] load_b_row = load_count[1:0] - acc_nrx_a[1:0];
+  wire [2:0] load_slot = load_to_b ? {1'b1, load_b_row} : {1'b0, load_count[1:0]};
+  wire load_capture = load_vld_pipe[UST_RD_LAT-1];
+  wire [2:0] load_capture_row = load_row_pipe[3*UST_RD_LAT-1-:3];
+
+  assign user_mem_req = load_issue;
+  assign user_mem_region = UST_RGN_HVS;
+  assign user_mem_buf = 1'b0;
+  assign user_mem_col = 1'b0;
+  assign user_mem_major = load_major[UST_IDX_W-1:0];
+  assign user_mem_minor = {UST_IDX_W{1'b0}};
+
+  // accumulation of R', two pairs a cycle for each user of the pair
+  wire [3:0] acc_pairs_a = pair_count(acc_nrx_a);
+  wire [3:0] acc_pairs_b = pair_count(acc_nrx_b);
   wire [3:0] acc_pair0 = {acc_slot, 1'b0};
   wire [3:0] acc_pair1 = {acc_slot, 1'b1};
   wire [3:0] acc_rows0 = pair_rows(acc_pair0);
@@ -293,22 +292,29 @@ module ust_user (
   wire [USER_W-1:0] acc_layer_user = ctl_layer_user[USER_W*acc_layer_idx+:USER_W];
   wire acc_in = (acc_state == AC_ACC);
   wire acc_end = acc_in && (acc_layer == ctl_job_l);
-  wire acc_own = (acc_layer_user == acc_user);
-  wire acc_run = acc_in && !acc_end && !acc_own;
-  wire acc_issue0 = acc_run && (acc_pair0 < acc_pairs);
-  wire acc_issue1 = acc_run && (acc_pair1 < acc_pairs);
-  wire acc_layer_done = acc_in && !acc_end && (acc_own || (acc_slot == ACC_PERIOD - 3'd1));
-  wire acc_group_end = (acc_ctx == CTX_LAST) || acc_last;
+  wire acc_own_a = (acc_layer_user == acc_user);
+  wire acc_own_b = (acc_layer_user == user_b);
+  wire acc_run_a = acc_in && !acc_end && !acc_own_a;
+  wire acc_run_b = acc_in && !acc_end && acc_two && !acc_own_b;
+  wire acc_issue0 = acc_run_a && (acc_pair0 < acc_pairs_a);
+  wire acc_issue1 = acc_run_a && (acc_pair1 < acc_pairs_a);
+  wire acc_issue2 = acc_run_b && (acc_pair0 < acc_pairs_b);
+  wire acc_issue3 = acc_run_b && (acc_pair1 < acc_pairs_b);
+  wire acc_skip = acc_own_a && !acc_two;
+  wire acc_layer_done = acc_in && !acc_end && (acc_skip || (acc_slot == ACC_PERIOD - 3'd1));
+  wire acc_group_end = acc_half || acc_last;
 
   // front end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_state <= AC_IDLE;
       acc_user <= {USER_W{1'b0}};
-      acc_ctx <= {CTX_W{1'b0}};
+      acc_half <= 1'b0;
+      acc_two <= 1'b0;
       acc_last <= 1'b0;
       acc_partial <= 1'b0;
-      load_count <= 3'd0;
+      acc_done <= 1'b0;
+      load_count <= 4'd0;
       acc_layer <= {DIM_W{1'b0}};
       acc_slot <= 3'd0;
       drain_count <= 5'd0;
@@ -319,30 +325,34 @@ module ust_user (
           if (user_go) begin
             acc_state <= AC_SEL;
             acc_user <= {USER_W{1'b0}};
-            acc_ctx <= {CTX_W{1'b0}};
+            acc_half <= 1'b0;
+            acc_done <= 1'b0;
             group_valid <= {CTX{1'b0}};
           end
         end
         AC_SEL: begin
-          acc_last <= ({{(DIM_W - USER_W) {1'b0}}, acc_user} + 1'b1 == ctl_job_k);
-          group_valid[acc_ctx] <= 1'b1;
+          acc_two <= sel_two;
+          acc_last <= (users_next >= {1'b0, ctl_job_k});
+          group_valid[ctx_a] <= 1'b1;
+          group_valid[ctx_b] <= sel_two;
           acc_state <= AC_WAIT;
         end
         AC_WAIT: begin
-          load_count <= 3'd0;
-          // an idle microprogram takes the users already summed rather than wait for more rows
+          load_count <= 4'd0;
+          // an idle core takes the pair already summed rather than wait for more rows
           if (acc_rows_ready) begin
             acc_state <= AC_LOAD;
-          end else if (acc_ctx != {CTX_W{1'b0}} && prog_state == PG_WAIT) begin
+          end else if (acc_half && core_any_idle) begin
             acc_state <= AC_DRAIN;
             acc_partial <= 1'b1;
             drain_count <= 5'd0;
-            group_valid[acc_ctx] <= 1'b0;
+            group_valid[ctx_a] <= 1'b0;
+            group_valid[ctx_b] <= 1'b0;
           end
         end
         AC_LOAD: begin
           if (load_issue) begin
-            load_count <= load_count + 3'd1;
+            load_count <= load_count + 4'd1;
           end else if (load_vld_pipe == {UST_RD_LAT{1'b0}}) begin
             acc_state <= AC_ACC;
             acc_layer <= {DIM_W{1'b0}};
@@ -356,8 +366,8 @@ module ust_user (
               drain_count <= 5'd0;
             end else begin
               acc_state <= AC_SEL;
-              acc_user  <= acc_user + 1'b1;
-              acc_ctx   <= acc_ctx + 1'b1;
+              acc_user  <= acc_user + {{(USER_W - 2) {1'b0}}, 2'd2};
+              acc_half  <= 1'b1;
             end
           end else if (acc_layer_done) begin
             acc_layer <= acc_layer + 1'b1;
@@ -374,14 +384,15 @@ module ust_user (
           if (take) begin
             group_valid <= {CTX{1'b0}};
             acc_partial <= 1'b0;
-            acc_ctx <= {CTX_W{1'b0}};
+            acc_half <= 1'b0;
             if (acc_partial) begin
               acc_state <= AC_SEL;
             end else if (acc_last) begin
               acc_state <= AC_IDLE;
+              acc_done  <= 1'b1;
             end else begin
               acc_state <= AC_SEL;
-              acc_user  <= acc_user + 1'b1;
+              acc_user  <= acc_user + {{(USER_W - 2) {1'b0}}, 2'd2};
             end
           end
         end
@@ -390,33 +401,37 @@ module ust_user (
     end
   end
 
-  // context of the user in the front end, and its group entry
+  // context of the pair in the front end, and its group entries
   always @(posedge clk) begin
     if (acc_init) begin
-      acc_nrx <= sel_nrx;
-      acc_d2 <= (sel_nstr == 2'd2);
+      acc_nrx_a <= sel_nrx_a;
+      acc_nrx_b <= sel_nrx_b;
+      acc_d2_a <= (sel_nstr_a == 2'd2);
+      acc_d2_b <= (sel_nstr_b == 2'd2);
       acc_row0 <= sel_row0;
-      acc_layer0 <= sel_layer0[LAYER_W-1:0];
-      group_d2[acc_ctx] <= (sel_nstr == 2'd2);
-      group_layer0[LAYER_W*acc_ctx+:LAYER_W] <= sel_layer0[LAYER_W-1:0];
-      group_alpha[W*acc_ctx+:W] <= sel_alpha;
-      group_sigma2[W*acc_ctx+:W] <= sel_sigma2;
+      acc_layer0_a <= sel_layer0_a[LAYER_W-1:0];
+      acc_layer0_b <= sel_layer0_b[LAYER_W-1:0];
+      group_d2[ctx_a] <= (sel_nstr_a == 2'd2);
+      group_d2[ctx_b] <= (sel_nstr_b == 2'd2);
+      group_layer0[LAYER_W*ctx_a+:LAYER_W] <= sel_layer0_a[LAYER_W-1:0];
+      group_layer0[LAYER_W*ctx_b+:LAYER_W] <= sel_layer0_b[LAYER_W-1:0];
+      group_alpha[W*ctx_a+:W] <= sel_alpha_a;
+      group_alpha[W*ctx_b+:W] <= sel_alpha_b;
+      group_sigma2[W*ctx_a+:W] <= sel_sigma2_a;
+      group_sigma2[W*ctx_b+:W] <= sel_sigma2_b;
     end
   end
 
-  // row buffer and the accumulators of the group being filled
-  reg [CW-1:0] user_rowbuf[0:ROWBUF_DEPTH-1];
+  // row buffers of the two users and the accumulators of the group being filled
+  reg [CW-1:0] user_rowbuf_a[0:ROWBUF_DEPTH-1];
+  reg [CW-1:0] user_rowbuf_b[0:ROWBUF_DEPTH-1];
   reg [CW-1:0] acc_r[0:CTX*16-1];
   reg [CW-1:0] acc_x[0:CTX*8-1];
 
-  wire [CTX_W+3:0] lane0_read_tag;
-  wire lane0_wb;
-  wire [CTX_W+3:0] lane0_wb_tag;
-  wire [CW-1:0] lane0_wb_data;
-  wire [CTX_W+3:0] lane1_read_tag;
-  wire lane1_wb;
-  wire [CTX_W+3:0] lane1_wb_tag;
-  wire [CW-1:0] lane1_wb_data;
+  wire [CTX_W+3:0] lane_read_tag[0:3];
+  wire lane_wb[0:3];
+  wire [CTX_W+3:0] lane_wb_tag[0:3];
+  wire [CW-1:0] lane_wb_data[0:3];
 
   ust_user_lane #(
       .TAG_W(CTX_W + 4)
@@ -424,14 +439,14 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue0),
-      .lane_a(user_rowbuf[{acc_rows0[3:2], acc_layer_idx}]),
-      .lane_b(user_rowbuf[{acc_rows0[1:0], acc_layer_idx}]),
-      .lane_tag({acc_ctx, acc_pair0}),
-      .lane_read_tag(lane0_read_tag),
-      .lane_acc(acc_r[lane0_read_tag]),
-      .lane_wb(lane0_wb),
-      .lane_wb_tag(lane0_wb_tag),
-      .lane_wb_data(lane0_wb_data)
+      .lane_a(user_rowbuf_a[{acc_rows0[3:2], acc_layer_idx}]),
+      .lane_b(user_rowbuf_a[{acc_rows0[1:0], acc_layer_idx}]),
+      .lane_tag({ctx_a, acc_pair0}),
+      .lane_read_tag(lane_read_tag[0]),
+      .lane_acc(acc_r[lane_read_tag[0]]),
+      .lane_wb(lane_wb[0]),
+      .lane_wb_tag(lane_wb_tag[0]),
+      .lane_wb_data(lane_wb_data[0])
   );
 
   ust_user_lane #(
@@ -440,14 +455,46 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue1),
-      .lane_a(user_rowbuf[{acc_rows1[3:2], acc_layer_idx}]),
-      .lane_b(user_rowbuf[{acc_rows1[1:0], acc_layer_idx}]),
-      .lane_tag({acc_ctx, acc_pair1}),
-      .lane_read_tag(lane1_read_tag),
-      .lane_acc(acc_r[lane1_read_tag]),
-      .lane_wb(lane1_wb),
-      .lane_wb_tag(lane1_wb_tag),
-      .lane_wb_data(lane1_wb_data)
+      .lane_a(user_rowbuf_a[{acc_rows1[3:2], acc_layer_idx}]),
+      .lane_b(user_rowbuf_a[{acc_rows1[1:0], acc_layer_idx}]),
+      .lane_tag({ctx_a, acc_pair1}),
+      .lane_read_tag(lane_read_tag[1]),
+      .lane_acc(acc_r[lane_read_tag[1]]),
+      .lane_wb(lane_wb[1]),
+      .lane_wb_tag(lane_wb_tag[1]),
+      .lane_wb_data(lane_wb_data[1])
+  );
+
+  ust_user_lane #(
+      .TAG_W(CTX_W + 4)
+  ) u_lane2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_issue(acc_issue2),
+      .lane_a(user_rowbuf_b[{acc_rows0[3:2], acc_layer_idx}]),
+      .lane_b(user_rowbuf_b[{acc_rows0[1:0], acc_layer_idx}]),
+      .lane_tag({ctx_b, acc_pair0}),
+      .lane_read_tag(lane_read_tag[2]),
+      .lane_acc(acc_r[lane_read_tag[2]]),
+      .lane_wb(lane_wb[2]),
+      .lane_wb_tag(lane_wb_tag[2]),
+      .lane_wb_data(lane_wb_data[2])
+  );
+
+  ust_user_lane #(
+      .TAG_W(CTX_W + 4)
+  ) u_lane3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_issue(acc_issue3),
+      .lane_a(user_rowbuf_b[{acc_rows1[3:2], acc_layer_idx}]),
+      .lane_b(user_rowbuf_b[{acc_rows1[1:0], acc_layer_idx}]),
+      .lane_tag({ctx_b, acc_pair1}),
+      .lane_read_tag(lane_read_tag[3]),
+      .lane_acc(acc_r[lane_read_tag[3]]),
+      .lane_wb(lane_wb[3]),
+      .lane_wb_tag(lane_wb_tag[3]),
+      .lane_wb_data(lane_wb_data[3])
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -460,226 +507,177 @@ module ust_user (
 
   integer pair_idx;
   integer lane;
+  integer wb_lane;
 
   always @(posedge clk) begin
-    load_row_pipe <= {load_row_pipe[2*UST_RD_LAT-3:0], load_count[1:0]};
+    load_row_pipe <= {load_row_pipe[3*UST_RD_LAT-4:0], load_slot};
 
     // sums start from sigma^2 on the diagonal
     if (acc_init) begin
       for (pair_idx = 0; pair_idx < 16; pair_idx = pair_idx + 1) begin
-        acc_r[{acc_ctx, pair_idx[3:0]}] <= {CW{1'b0}};
+        acc_r[{ctx_a, pair_idx[3:0]}] <= {CW{1'b0}};
+        acc_r[{ctx_b, pair_idx[3:0]}] <= {CW{1'b0}};
       end
-      acc_r[{acc_ctx, 4'd0}] <= {{W{1'b0}}, sel_sigma2};
-      acc_r[{acc_ctx, 4'd2}] <= {{W{1'b0}}, sel_sigma2};
-      acc_r[{acc_ctx, 4'd5}] <= {{W{1'b0}}, sel_sigma2};
-      acc_r[{acc_ctx, 4'd9}] <= {{W{1'b0}}, sel_sigma2};
+      acc_r[{ctx_a, 4'd0}] <= {{W{1'b0}}, sel_sigma2_a};
+      acc_r[{ctx_a, 4'd2}] <= {{W{1'b0}}, sel_sigma2_a};
+      acc_r[{ctx_a, 4'd5}] <= {{W{1'b0}}, sel_sigma2_a};
+      acc_r[{ctx_a, 4'd9}] <= {{W{1'b0}}, sel_sigma2_a};
+      acc_r[{ctx_b, 4'd0}] <= {{W{1'b0}}, sel_sigma2_b};
+      acc_r[{ctx_b, 4'd2}] <= {{W{1'b0}}, sel_sigma2_b};
+      acc_r[{ctx_b, 4'd5}] <= {{W{1'b0}}, sel_sigma2_b};
+      acc_r[{ctx_b, 4'd9}] <= {{W{1'b0}}, sel_sigma2_b};
       for (pair_idx = 0; pair_idx < 8; pair_idx = pair_idx + 1) begin
-        acc_x[{acc_ctx, pair_idx[2:0]}] <= {CW{1'b0}};
+        acc_x[{ctx_a, pair_idx[2:0]}] <= {CW{1'b0}};
+        acc_x[{ctx_b, pair_idx[2:0]}] <= {CW{1'b0}};
       end
     end
-    if (lane0_wb) acc_r[lane0_wb_tag] <= lane0_wb_data;
-    if (lane1_wb) acc_r[lane1_wb_tag] <= lane1_wb_data;
+    for (wb_lane = 0; wb_lane < 4; wb_lane = wb_lane + 1) begin
+      if (lane_wb[wb_lane]) acc_r[lane_wb_tag[wb_lane]] <= lane_wb_data[wb_lane];
+    end
 
     if (load_capture) begin
       for (lane = 0; lane < UST_L_MAX; lane = lane + 1) begin
-        user_rowbuf[{load_capture_row, lane[LAYER_W-1:0]}] <= mem_user_mem_rdata[CW*lane+:CW];
+        if (load_capture_row[2]) begin
+          user_rowbuf_b[{
+            load_capture_row[1:0], lane[LAYER_W-1:0]
+          }] <= mem_user_mem_rdata[CW*lane+:CW];
+        end else begin
+          user_rowbuf_a[{
+            load_capture_row[1:0], lane[LAYER_W-1:0]
+          }] <= mem_user_mem_rdata[CW*lane+:CW];
+        end
       end
-      acc_x[{acc_ctx, load_capture_row, 1'b0}] <= mem_user_mem_rdata[CW*acc_layer0+:CW];
-      acc_x[{
-        acc_ctx, load_capture_row, 1'b1
-      }] <= acc_d2 ? mem_user_mem_rdata[CW*acc_layer1+:CW] : {CW{1'b0}};
-    end
-  end
-
-  // microprogram fetch and decode
-  wire [WORD_W-1:0] prog_word;
-  wire [  PC_W-1:0] prog_user_pc;
-
-  ust_user_prog u_prog (
-      .prog_pc(prog_pc),
-      .prog_word(prog_word),
-      .prog_user_pc(prog_user_pc)
-  );
-
-  wire [2:0] ins_op = prog_word[28:26];
-  wire ins_conj = prog_word[25];
-  wire ins_neg = prog_word[24];
-  wire ins_piv = prog_word[23];
-  wire ins_d2 = prog_word[22];
-  wire ins_d1 = prog_word[21];
-  wire ins_slot = prog_word[20];
-  wire [1:0] ins_col = prog_word[19:18];
-  wire [RF_ADDR_W-1:0] ins_dst = prog_word[17:12];
-  wire [RF_ADDR_W-1:0] ins_sa = prog_word[11:6];
-  wire [RF_ADDR_W-1:0] ins_sb = prog_word[5:0];
-
-  // shared registers live in bank 0
-  function [PHYS_W-1:0] phys;
-    input [CTX_W-1:0] ctx;
-    input [RF_ADDR_W-1:0] addr;
-    begin
-      if (addr >= RG_SHARED_LO && addr <= RG_SHARED_HI) phys = {{CTX_W{1'b0}}, addr};
-      else phys = {ctx, addr};
-    end
-  endfunction
-
-  wire [PHYS_W-1:0] ins_pa = phys(prog_ctx, ins_sa);
-  wire [PHYS_W-1:0] ins_pb = phys(prog_ctx, ins_sb);
-  wire [PHYS_W-1:0] ins_pd = phys(prog_ctx, ins_dst);
-  wire [LAYER_W-1:0] ins_layer0 = prog_layer0[LAYER_W*prog_ctx+:LAYER_W];
-
-  wire prog_run = (prog_state == PG_RUN);
-  wire ins_end = (ins_op == OP_END);
-  wire [CTX-1:0] ins_active = prog_valid & (ins_d2 ? prog_d2 : ins_d1 ? ~prog_d2 : {CTX{1'b1}});
-  wire ins_skip = !ins_active[prog_ctx];
-  wire ins_uses_b = (ins_op == OP_CMUL) || (ins_op == OP_CADD) || (ins_op == OP_STD);
-  wire ins_writes = (ins_op == OP_CMUL) || (ins_op == OP_CADD) || (ins_op == OP_RSQ) ||
-      (ins_op == OP_LOG);
-  wire ins_hazard = prog_pending[ins_pa] || (ins_uses_b && prog_pending[ins_pb]) ||
-      (ins_writes && prog_pending[ins_pd]);
-  wire prog_issue = prog_run && !ins_end && !ins_skip && !ins_hazard;
-  wire prog_step = prog_run && !ins_end && (ins_skip || !ins_hazard);
-  wire prog_finish = prog_run && ins_end && (prog_pending == {RF_DEPTH{1'b0}});
-  // the next context that runs this instruction, or the next instruction
-  reg [CTX_W-1:0] ctx_next;
-  reg ctx_more;
-  integer ctx_scan;
-
-  always @(*) begin
-    ctx_next = {CTX_W{1'b0}};
-    ctx_more = 1'b0;
-    for (ctx_scan = CTX - 1; ctx_scan >= 0; ctx_scan = ctx_scan - 1) begin
-      if (ins_active[ctx_scan] && ctx_scan > prog_ctx) begin
-        ctx_next = ctx_scan[CTX_W-1:0];
-        ctx_more = 1'b1;
+      if (load_capture_row[2]) begin
+        acc_x[{ctx_b, load_capture_row[1:0], 1'b0}] <= mem_user_mem_rdata[CW*acc_layer0_b+:CW];
+        acc_x[{
+          ctx_b, load_capture_row[1:0], 1'b1
+        }] <= acc_d2_b ? mem_user_mem_rdata[CW*acc_layer1_b+:CW] : {CW{1'b0}};
+      end else begin
+        acc_x[{ctx_a, load_capture_row[1:0], 1'b0}] <= mem_user_mem_rdata[CW*acc_layer0_a+:CW];
+        acc_x[{
+          ctx_a, load_capture_row[1:0], 1'b1
+        }] <= acc_d2_a ? mem_user_mem_rdata[CW*acc_layer1_a+:CW] : {CW{1'b0}};
       end
     end
   end
 
-  wire ins_none = (ins_active == {CTX{1'b0}});
+  // group contents for the cores
+  wire [CW*R_REGS*CTX-1:0] group_r;
+  wire [CW*X_REGS*CTX-1:0] group_x;
+  genvar gctx;
+  genvar greg;
 
-  // register file reads
-  wire [CW*CTX-1:0] bank_read_a;
-  wire [CW*CTX-1:0] bank_read_b;
-  wire [CW*CTX-1:0] bank_sigma;
-  wire [W-1:0] rf_wsr;
-  wire rf_thr_set;
-  wire [W-1:0] rf_guard;
-  wire [W-1:0] rf_diff;
-  wire [W-1:0] rf_thv;
-  wire [CTX_W-1:0] ins_bank_a = ins_pa[PHYS_W-1:RF_ADDR_W];
-  wire [CTX_W-1:0] ins_bank_b = ins_pb[PHYS_W-1:RF_ADDR_W];
-  reg [CW-1:0] rf_read_a;
-  reg [CW-1:0] rf_read_b;
+  generate
+    for (gctx = 0; gctx < CTX; gctx = gctx + 1) begin : g_group
+      for (greg = 0; greg < R_REGS; greg = greg + 1) begin : g_r
+        assign group_r[CW*(R_REGS*gctx+greg)+:CW] = acc_r[16*gctx+greg];
+      end
+      for (greg = 0; greg < X_REGS; greg = greg + 1) begin : g_x
+        assign group_x[CW*(X_REGS*gctx+greg)+:CW] = acc_x[8*gctx+greg];
+      end
+    end
+  endgenerate
 
-  always @(*) begin
-    case (ins_sa)
-      RG_GUARDC: rf_read_a = {{W{1'b0}}, GUARD_FACTOR};
-      RG_ONE: rf_read_a = {{W{1'b0}}, UST_WIDE_ONE};
-      RG_ZERO: rf_read_a = {CW{1'b0}};
-      default: rf_read_a = bank_read_a[CW*ins_bank_a+:CW];
-    endcase
-    case (ins_sb)
-      RG_GUARDC: rf_read_b = {{W{1'b0}}, GUARD_FACTOR};
-      RG_ONE: rf_read_b = {{W{1'b0}}, UST_WIDE_ONE};
-      RG_ZERO: rf_read_b = {CW{1'b0}};
-      default: rf_read_b = bank_read_b[CW*ins_bank_b+:CW];
-    endcase
-  end
+  // two microprogram cores, the first of which also closes the iteration
+  wire core0_store;
+  wire core0_t_wr;
+  wire core1_t_wr;
+  wire [T_ADDR_W-1:0] core0_t_addr;
+  wire [T_ADDR_W-1:0] core1_t_addr;
+  wire [CW-1:0] core0_t_data;
+  wire [CW-1:0] core1_t_data;
+  wire core0_d_wr;
+  wire core1_d_wr;
+  wire [LAYER_W-1:0] core0_d_addr;
+  wire [LAYER_W-1:0] core1_d_addr;
+  wire [D_W-1:0] core0_d_data;
+  wire [D_W-1:0] core1_d_data;
+  wire core0_numeric;
+  wire core1_numeric;
+  wire [W-1:0] core0_wsr;
+  wire [W-1:0] core1_wsr;
+  wire core0_thr_set;
+  wire [W-1:0] core0_guard;
+  wire [W-1:0] core0_diff;
+  wire [W-1:0] core0_thv;
+  wire job_check = (job_state == JB_CHECK);
 
-  wire [CW-1:0] rf_read_b_signed = ins_neg ? {~rf_read_b[CW-1], rf_read_b[CW-2:W], ~rf_read_b[W-1],
-      rf_read_b[W-2:0]} : rf_read_b;
-
-  // operand stage
-  reg cmul_vld_s1;
-  reg [PHYS_W-1:0] cmul_dst_s1;
-  reg [CW-1:0] cmul_a_s1;
-  reg [CW-1:0] cmul_b_s1;
-  reg cmul_conj_s1;
-  reg cadd_vld_s1;
-  reg cadd_piv_s1;
-  reg [PHYS_W-1:0] cadd_dst_s1;
-  reg [CW-1:0] cadd_a_s1;
-  reg [CW-1:0] cadd_b_s1;
-  reg rsq_vld_s1;
-  reg [PHYS_W-1:0] rsq_dst_s1;
-  reg [W-1:0] rsq_a_s1;
-  reg log_vld_s1;
-  reg [PHYS_W-1:0] log_dst_s1;
-  reg [W-1:0] log_a_s1;
-  reg t_wr_s1;
-  reg [T_ADDR_W-1:0] t_wr_addr_s1;
-  reg [CW-1:0] t_wr_data_s1;
-  reg d_wr_s1;
-  reg [LAYER_W-1:0] d_wr_addr_s1;
-  reg [D_W-1:0] d_wr_data_s1;
-
-  // unit outputs and their tags
-  wire [CW-1:0] cmul_y;
-  wire [CW-1:0] cadd_y;
-  wire [W-1:0] rsq_y;
-  wire [W-1:0] log_y;
-  reg [UST_CMUL_LAT-1:0] cmul_vld_pipe;
-  reg [PHYS_W*UST_CMUL_LAT-1:0] cmul_dst_pipe;
-  reg [UST_ADD_LAT-1:0] cadd_vld_pipe;
-  reg [UST_ADD_LAT-1:0] cadd_piv_pipe;
-  reg [PHYS_W*UST_ADD_LAT-1:0] cadd_dst_pipe;
-  reg [UST_RSQRT_LAT-1:0] rsq_vld_pipe;
-  reg [PHYS_W*UST_RSQRT_LAT-1:0] rsq_dst_pipe;
-  reg [UST_LOG2_LAT-1:0] log_vld_pipe;
-  reg [PHYS_W*UST_LOG2_LAT-1:0] log_dst_pipe;
-
-  wire cmul_wb = cmul_vld_pipe[UST_CMUL_LAT-1];
-  wire [PHYS_W-1:0] cmul_out_dst = cmul_dst_pipe[PHYS_W*UST_CMUL_LAT-1-:PHYS_W];
-  wire cadd_wb = cadd_vld_pipe[UST_ADD_LAT-1];
-  wire cadd_out_piv = cadd_piv_pipe[UST_ADD_LAT-1];
-  wire [PHYS_W-1:0] cadd_out_dst = cadd_dst_pipe[PHYS_W*UST_ADD_LAT-1-:PHYS_W];
-  wire rsq_wb = rsq_vld_pipe[UST_RSQRT_LAT-1];
-  wire [PHYS_W-1:0] rsq_out_dst = rsq_dst_pipe[PHYS_W*UST_RSQRT_LAT-1-:PHYS_W];
-  wire log_wb = log_vld_pipe[UST_LOG2_LAT-1];
-  wire [PHYS_W-1:0] log_out_dst = log_dst_pipe[PHYS_W*UST_LOG2_LAT-1-:PHYS_W];
-
-  // a pivot at or below zero is replaced by the user's sigma^2
-  wire cadd_fix = cadd_out_piv && wide_nonpos(cadd_y[W-1:0]);
-  wire [CTX_W-1:0] cadd_out_ctx = cadd_out_dst[PHYS_W-1:RF_ADDR_W];
-  wire [CW-1:0] cadd_wb_data = cadd_fix ? bank_sigma[CW*cadd_out_ctx+:CW] : cadd_y;
-
-  ust_cmul u_cmul (
+  /* verilator lint_off PINCONNECTEMPTY */
+  // the second core's guard operands are never formed
+  ust_user_core u_core0 (
       .clk(clk),
-      .a(cmul_a_s1),
-      .b(cmul_b_s1),
-      .conj_b(cmul_conj_s1),
-      .y(cmul_y)
+      .rst_n(rst_n),
+      .core_clear(user_go),
+      .core_thr(ctl_job_thr),
+      .core_take(take0),
+      .core_group_valid(take0_valid),
+      .core_group_d2(group_d2),
+      .core_group_layer0(group_layer0),
+      .core_group_alpha(group_alpha),
+      .core_group_sigma2(group_sigma2),
+      .core_group_r(group_r),
+      .core_group_x(group_x),
+      .core_fin(fin_go),
+      .core_wsrb(core1_wsr),
+      .core_save(job_check),
+      .core_store_hold(1'b0),
+      .core_idle(core0_idle),
+      .core_done(core0_done),
+      .core_store_issue(core0_store),
+      .core_t_wr(core0_t_wr),
+      .core_t_addr(core0_t_addr),
+      .core_t_data(core0_t_data),
+      .core_d_wr(core0_d_wr),
+      .core_d_addr(core0_d_addr),
+      .core_d_data(core0_d_data),
+      .core_numeric(core0_numeric),
+      .core_wsr(core0_wsr),
+      .core_thr_set(core0_thr_set),
+      .core_guard(core0_guard),
+      .core_diff(core0_diff),
+      .core_thv(core0_thv)
   );
 
-  ust_cadd u_cadd (
+  // stores of the second core wait for a cycle in which the first stores nothing
+  ust_user_core u_core1 (
       .clk(clk),
-      .a  (cadd_a_s1),
-      .b  (cadd_b_s1),
-      .y  (cadd_y)
+      .rst_n(rst_n),
+      .core_clear(user_go),
+      .core_thr(ctl_job_thr),
+      .core_take(take1),
+      .core_group_valid(take1_valid),
+      .core_group_d2(group_d2),
+      .core_group_layer0(group_layer0),
+      .core_group_alpha(group_alpha),
+      .core_group_sigma2(group_sigma2),
+      .core_group_r(group_r),
+      .core_group_x(group_x),
+      .core_fin(1'b0),
+      .core_wsrb({W{1'b0}}),
+      .core_save(1'b0),
+      .core_store_hold(core0_store),
+      .core_idle(core1_idle),
+      .core_done(),
+      .core_store_issue(),
+      .core_t_wr(core1_t_wr),
+      .core_t_addr(core1_t_addr),
+      .core_t_data(core1_t_data),
+      .core_d_wr(core1_d_wr),
+      .core_d_addr(core1_d_addr),
+      .core_d_data(core1_d_data),
+      .core_numeric(core1_numeric),
+      .core_wsr(core1_wsr),
+      .core_thr_set(),
+      .core_guard(),
+      .core_diff(),
+      .core_thv()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  ust_fp_rsqrt u_rsqrt (
-      .clk(clk),
-      .a  (rsq_a_s1),
-      .y  (rsq_y)
-  );
-
-  ust_fp_log2 u_log2 (
-      .clk(clk),
-      .a  (log_a_s1),
-      .y  (log_y)
-  );
-
-  // back end
+  // iteration
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prog_state <= PG_IDLE;
-      prog_fin <= 1'b0;
-      prog_last <= 1'b0;
-      prog_pc <= {PC_W{1'b0}};
-      prog_ctx <= {CTX_W{1'b0}};
-      prog_valid <= {CTX{1'b0}};
+      job_state <= JB_IDLE;
       user_iter_ge2 <= 1'b0;
       user_done <= 1'b0;
       user_guard_fail <= 1'b0;
@@ -687,200 +685,43 @@ module ust_user (
       user_numeric <= 1'b0;
     end else begin
       user_done <= 1'b0;
-      if (cadd_wb && cadd_fix) begin
+      if (core0_numeric || core1_numeric) begin
         user_numeric <= 1'b1;
       end
-      case (prog_state)
-        PG_IDLE: begin
+      case (job_state)
+        JB_IDLE: begin
           if (user_go) begin
-            prog_state <= PG_WAIT;
+            job_state <= JB_RUN;
             user_iter_ge2 <= (ctl_user_iter > {{(UST_ITER_W - 1) {1'b0}}, 1'b1});
             user_guard_fail <= 1'b0;
             user_converged <= 1'b0;
             user_numeric <= 1'b0;
           end
         end
-        PG_WAIT: begin
-          if (take) begin
-            prog_state <= PG_RUN;
-            prog_fin <= 1'b0;
-            prog_last <= acc_last && !acc_partial;
-            prog_pc <= prog_user_pc;
-            prog_ctx <= {CTX_W{1'b0}};
-            prog_valid <= group_valid;
-          end
+        JB_RUN: begin
+          if (fin_go) job_state <= JB_FIN;
         end
-        PG_RUN: begin
-          if (prog_step) begin
-            if (ctx_more && !ins_none) begin
-              prog_ctx <= ctx_next;
-            end else begin
-              prog_ctx <= {CTX_W{1'b0}};
-              prog_pc  <= prog_pc + 1'b1;
-            end
-          end
-          if (prog_finish) begin
-            if (prog_fin) begin
-              prog_state <= PG_CHECK;
-            end else if (prog_last) begin
-              prog_fin <= 1'b1;
-              prog_pc <= {PC_W{1'b0}};
-              prog_ctx <= {CTX_W{1'b0}};
-              prog_valid <= {{(CTX - 1) {1'b0}}, 1'b1};
-            end else begin
-              prog_state <= PG_WAIT;
-            end
-          end
+        JB_FIN: begin
+          if (core0_done) job_state <= JB_CHECK;
         end
-        PG_CHECK: begin
-          prog_state <= PG_IDLE;
-          user_done  <= 1'b1;
+        JB_CHECK: begin
+          job_state <= JB_IDLE;
+          user_done <= 1'b1;
           if (user_iter_ge2) begin
-            if (wide_lt(rf_wsr, rf_guard)) begin
+            if (wide_lt(core0_wsr, core0_guard)) begin
               user_guard_fail <= 1'b1;
-            end else if (rf_thr_set && !wide_lt(rf_thv, rf_diff)) begin
+            end else if (core0_thr_set && !wide_lt(core0_thv, core0_diff)) begin
               user_converged <= 1'b1;
             end
           end
         end
-        default: prog_state <= PG_IDLE;
+        default: job_state <= JB_IDLE;
       endcase
     end
   end
 
   always @(posedge clk) begin
-    if (take) begin
-      prog_d2 <= group_d2;
-      prog_layer0 <= group_layer0;
-    end
-  end
-
-  // scoreboard
-  reg [RF_DEPTH-1:0] pending_set;
-  reg [RF_DEPTH-1:0] pending_clr;
-
-  always @(*) begin
-    pending_set = {RF_DEPTH{1'b0}};
-    pending_clr = {RF_DEPTH{1'b0}};
-    if (prog_issue && ins_writes) pending_set[ins_pd] = 1'b1;
-    if (cmul_wb) pending_clr[cmul_out_dst] = 1'b1;
-    if (cadd_wb) pending_clr[cadd_out_dst] = 1'b1;
-    if (rsq_wb) pending_clr[rsq_out_dst] = 1'b1;
-    if (log_wb) pending_clr[log_out_dst] = 1'b1;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prog_pending <= {RF_DEPTH{1'b0}};
-      cmul_vld_s1 <= 1'b0;
-      cadd_vld_s1 <= 1'b0;
-      rsq_vld_s1 <= 1'b0;
-      log_vld_s1 <= 1'b0;
-      t_wr_s1 <= 1'b0;
-      d_wr_s1 <= 1'b0;
-      cmul_vld_pipe <= {UST_CMUL_LAT{1'b0}};
-      cadd_vld_pipe <= {UST_ADD_LAT{1'b0}};
-      rsq_vld_pipe <= {UST_RSQRT_LAT{1'b0}};
-      log_vld_pipe <= {UST_LOG2_LAT{1'b0}};
-    end else begin
-      prog_pending <= (prog_pending | pending_set) & ~pending_clr;
-      cmul_vld_s1 <= prog_issue && ins_op == OP_CMUL;
-      cadd_vld_s1 <= prog_issue && ins_op == OP_CADD;
-      rsq_vld_s1 <= prog_issue && ins_op == OP_RSQ;
-      log_vld_s1 <= prog_issue && ins_op == OP_LOG;
-      t_wr_s1 <= prog_issue && ins_op == OP_STT;
-      d_wr_s1 <= prog_issue && ins_op == OP_STD;
-      cmul_vld_pipe <= {cmul_vld_pipe[UST_CMUL_LAT-2:0], cmul_vld_s1};
-      cadd_vld_pipe <= {cadd_vld_pipe[UST_ADD_LAT-2:0], cadd_vld_s1};
-      rsq_vld_pipe <= {rsq_vld_pipe[UST_RSQRT_LAT-2:0], rsq_vld_s1};
-      log_vld_pipe <= {log_vld_pipe[UST_LOG2_LAT-2:0], log_vld_s1};
-    end
-  end
-
-  // operands and tags
-  always @(posedge clk) begin
-    cmul_a_s1 <= rf_read_a;
-    cmul_b_s1 <= rf_read_b;
-    cmul_conj_s1 <= ins_conj;
-    cmul_dst_s1 <= ins_pd;
-    cadd_a_s1 <= rf_read_a;
-    cadd_b_s1 <= rf_read_b_signed;
-    cadd_piv_s1 <= ins_piv;
-    cadd_dst_s1 <= ins_pd;
-    rsq_a_s1 <= rf_read_a[W-1:0];
-    rsq_dst_s1 <= ins_pd;
-    log_a_s1 <= rf_read_a[W-1:0];
-    log_dst_s1 <= ins_pd;
-    t_wr_addr_s1 <= {ins_layer0 + {{(LAYER_W - 1) {1'b0}}, ins_slot}, ins_col};
-    t_wr_data_s1 <= rf_read_a;
-    d_wr_addr_s1 <= ins_layer0 + {{(LAYER_W - 1) {1'b0}}, ins_slot};
-    d_wr_data_s1 <= {rf_read_b, rf_read_a};
-
-    cmul_dst_pipe <= {cmul_dst_pipe[PHYS_W*(UST_CMUL_LAT-1)-1:0], cmul_dst_s1};
-    cadd_piv_pipe <= {cadd_piv_pipe[UST_ADD_LAT-2:0], cadd_piv_s1};
-    cadd_dst_pipe <= {cadd_dst_pipe[PHYS_W*(UST_ADD_LAT-1)-1:0], cadd_dst_s1};
-    rsq_dst_pipe <= {rsq_dst_pipe[PHYS_W*(UST_RSQRT_LAT-1)-1:0], rsq_dst_s1};
-    log_dst_pipe <= {log_dst_pipe[PHYS_W*(UST_LOG2_LAT-1)-1:0], log_dst_s1};
-  end
-
-  // register file banks, one per user of the group, shared registers in bank 0
-  genvar bank;
-
-  generate
-    for (bank = 0; bank < CTX; bank = bank + 1) begin : g_bank
-      reg [CW-1:0] bank_rf[0:RF_REGS-1];
-      integer reg_idx;
-
-      always @(posedge clk) begin
-        if (take) begin
-          for (reg_idx = 0; reg_idx < 10; reg_idx = reg_idx + 1) begin
-            bank_rf[reg_idx] <= acc_r[bank*16+reg_idx];
-          end
-          for (reg_idx = 0; reg_idx < 8; reg_idx = reg_idx + 1) begin
-            bank_rf[IX_X00+reg_idx] <= acc_x[bank*8+reg_idx];
-          end
-          bank_rf[IX_SIG]   <= {{W{1'b0}}, group_sigma2[W*bank+:W]};
-          bank_rf[IX_ALPHA] <= {{W{1'b0}}, group_alpha[W*bank+:W]};
-        end
-
-        if (cmul_wb && cmul_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
-          bank_rf[cmul_out_dst[RF_ADDR_W-1:0]] <= cmul_y;
-        end
-        if (cadd_wb && cadd_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
-          bank_rf[cadd_out_dst[RF_ADDR_W-1:0]] <= cadd_wb_data;
-        end
-        if (rsq_wb && rsq_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
-          bank_rf[rsq_out_dst[RF_ADDR_W-1:0]] <= {{W{1'b0}}, rsq_y};
-        end
-        if (log_wb && log_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
-          bank_rf[log_out_dst[RF_ADDR_W-1:0]] <= {{W{1'b0}}, log_y};
-        end
-
-        if (bank == 0 && user_go) begin
-          bank_rf[RG_WSR] <= {CW{1'b0}};
-          bank_rf[RG_THR] <= {{W{1'b0}}, ctl_job_thr};
-        end
-        if (bank == 0 && prog_state == PG_CHECK) begin
-          bank_rf[RG_WSRP] <= bank_rf[RG_WSR];
-        end
-      end
-
-      assign bank_read_a[CW*bank+:CW] = bank_rf[ins_sa];
-      assign bank_read_b[CW*bank+:CW] = bank_rf[ins_sb];
-      assign bank_sigma[CW*bank+:CW]  = bank_rf[RG_SIG];
-
-      if (bank == 0) begin : g_shared
-        assign rf_wsr = bank_rf[RG_WSR][W-1:0];
-        assign rf_thr_set = (bank_rf[RG_THR][W-2:UST_WIDE_FRAC_W] != {UST_EXP_W{1'b0}});
-        assign rf_guard = bank_rf[RG_GUARDV][W-1:0];
-        assign rf_diff = bank_rf[RG_DIFF][W-1:0];
-        assign rf_thv = bank_rf[RG_THV][W-1:0];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (prog_state == PG_CHECK) user_wsr <= rf_wsr;
+    if (job_check) user_wsr <= core0_wsr;
   end
 
   // T and D storage and read ports
@@ -894,9 +735,9 @@ module ust_user (
       .WIDTH(CW)
   ) u_t_ram (
       .clk(clk),
-      .wr_en(t_wr_s1),
-      .wr_addr(t_wr_addr_s1),
-      .wr_data(t_wr_data_s1),
+      .wr_en(core0_t_wr || core1_t_wr),
+      .wr_addr(core0_t_wr ? core0_t_addr : core1_t_addr),
+      .wr_data(core0_t_wr ? core0_t_data : core1_t_data),
       .rd_en(mac_t_req),
       .rd_addr({mac_t_layer[LAYER_W-1:0], mac_t_col}),
       .rd_data(t_rd_data)
@@ -907,9 +748,9 @@ module ust_user (
       .WIDTH(D_W)
   ) u_d_ram (
       .clk(clk),
-      .wr_en(d_wr_s1),
-      .wr_addr(d_wr_addr_s1),
-      .wr_data(d_wr_data_s1),
+      .wr_en(core0_d_wr || core1_d_wr),
+      .wr_addr(core0_d_wr ? core0_d_addr : core1_d_addr),
+      .wr_data(core0_d_wr ? core0_d_data : core1_d_data),
       .rd_en(chol_d_req),
       .rd_addr(chol_d_row[LAYER_W-1:0]),
       .rd_data(d_rd_data)

@@ -55,6 +55,9 @@ module ust_user_lane #(
   assign lane_wb = sum_pipe[UST_ADD_LAT-1];
   assign lane_wb_tag = sum_tag_pipe[TAG_W*UST_ADD_LAT-1-:TAG_W];
 
+  // a sum read back in the cycle it is written comes from the adder output
+  wire lane_sum_hit = lane_wb && (lane_wb_tag == lane_read_tag);
+
   ust_cmul u_cmul (
       .clk(clk),
       .a(mul_a_s1),
@@ -89,7 +92,7 @@ module ust_user_lane #(
     mul_b_s1 <= lane_b;
     mul_tag_s1 <= lane_tag;
     mul_tag_pipe <= {mul_tag_pipe[TAG_W*(UST_CMUL_LAT-1)-1:0], mul_tag_s1};
-    sum_a_s1 <= lane_acc;
+    sum_a_s1 <= lane_sum_hit ? lane_wb_data : lane_acc;
     sum_b_s1 <= mul_y;
     sum_tag_s1 <= lane_read_tag;
     sum_tag_pipe <= {sum_tag_pipe[TAG_W*(UST_ADD_LAT-1)-1:0], sum_tag_s1};

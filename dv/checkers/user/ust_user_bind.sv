@@ -13,8 +13,27 @@ bind ust_user ust_user_chk u_user_chk (
     .mac_t_req(mac_t_req),
     .chol_d_req(chol_d_req),
     .acc_state(acc_state),
+    .job_state(job_state),
+    .take0(take0),
+    .take1(take1),
+    .group_valid(group_valid),
+    .fin_go(fin_go),
+    .core0_idle(core0_idle),
+    .core1_idle(core1_idle),
+    .core0_t_wr(core0_t_wr),
+    .core1_t_wr(core1_t_wr),
+    .core0_d_wr(core0_d_wr),
+    .core1_d_wr(core1_d_wr)
+);
+
+bind ust_user_core ust_user_core_chk u_core_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .core_take(core_take),
+    .core_fin(core_fin),
+    .core_store_hold(core_store_hold),
+    .core_store_issue(core_store_issue),
     .prog_state(prog_state),
-    .take(take),
     .prog_issue(prog_issue),
     .ins_writes(ins_writes),
     .ins_pd(ins_pd),

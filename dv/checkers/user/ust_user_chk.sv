@@ -13,23 +13,21 @@ module ust_user_chk (
     input logic mac_t_req,
     input logic chol_d_req,
     input logic [2:0] acc_state,
-    input logic [2:0] prog_state,
-    input logic take,
-    input logic prog_issue,
-    input logic ins_writes,
-    input logic [7:0] ins_pd,
-    input logic [255:0] prog_pending,
-    input logic cmul_wb,
-    input logic [7:0] cmul_out_dst,
-    input logic cadd_wb,
-    input logic [7:0] cadd_out_dst,
-    input logic rsq_wb,
-    input logic [7:0] rsq_out_dst,
-    input logic log_wb,
-    input logic [7:0] log_out_dst
+    input logic [1:0] job_state,
+    input logic take0,
+    input logic take1,
+    input logic [3:0] group_valid,
+    input logic fin_go,
+    input logic core0_idle,
+    input logic core1_idle,
+    input logic core0_t_wr,
+    input logic core1_t_wr,
+    input logic core0_d_wr,
+    input logic core1_d_wr
 );
 
   localparam logic [2:0] RGN_HVS = 3'd4;
+  localparam logic [2:0] AC_IDLE = 3'd0;
   localparam logic [2:0] AC_HOLD = 3'd6;
 
   logic active;
@@ -43,11 +41,14 @@ module ust_user_chk (
   // commands and results
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_user_start |-> !active && acc_state == 3'd0 && prog_state == 3'd0);
+      ctl_user_start |-> !active && acc_state == AC_IDLE && job_state == 2'd0);
   a_done_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) user_done |-> active);
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) user_done |=> !user_done);
+  a_done_all_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      user_done |-> acc_state == AC_IDLE && core0_idle && core1_idle);
 
   // HVS reads: whole rows, only once the array has written them
   a_mem_form :
@@ -66,31 +67,23 @@ module ust_user_chk (
   a_d_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) chol_d_req |-> !active || user_done);
 
-  // group handover
+  // group handover to idle cores
   a_take_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> acc_state == AC_HOLD);
-  a_take_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> prog_pending == '0 && !prog_issue);
+  assert property (@(posedge clk) disable iff (!rst_n) take0 || take1 |-> acc_state == AC_HOLD);
+  a_take_split :
+  assert property (@(posedge clk) disable iff (!rst_n) take0 && take1 |-> group_valid == 4'b0011);
+  a_take0_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) take0 |-> core0_idle);
+  a_take1_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) take1 |-> core1_idle);
+  a_fin_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_go |-> !take0 && !take1 && core0_idle && core1_idle);
 
-  // scoreboard
-  a_issue_dst_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prog_issue && ins_writes |-> !prog_pending[ins_pd]);
-  a_wb_cmul_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) cmul_wb |-> prog_pending[cmul_out_dst]);
-  a_wb_cadd_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) cadd_wb |-> prog_pending[cadd_out_dst]);
-  a_wb_rsq_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) rsq_wb |-> prog_pending[rsq_out_dst]);
-  a_wb_log_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) log_wb |-> prog_pending[log_out_dst]);
-  a_wb_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(cmul_wb && cadd_wb && cmul_out_dst == cadd_out_dst) &&
-      !(cmul_wb && rsq_wb && cmul_out_dst == rsq_out_dst) &&
-      !(cmul_wb && log_wb && cmul_out_dst == log_out_dst) &&
-      !(cadd_wb && rsq_wb && cadd_out_dst == rsq_out_dst) &&
-      !(cadd_wb && log_wb && cadd_out_dst == log_out_dst) &&
-      !(rsq_wb && log_wb && rsq_out_dst == log_out_dst));
+  // one write port each for T and D
+  a_t_write_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(core0_t_wr && core1_t_wr));
+  a_d_write_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(core0_d_wr && core1_d_wr));
 
 endmodule

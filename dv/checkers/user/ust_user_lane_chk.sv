@@ -16,12 +16,13 @@ module ust_user_lane_chk #(
 
   always_comb begin
     sum_clash = sum_vld_s1 && sum_tag_s1 == lane_read_tag;
-    for (int stage = 0; stage < ADD_LAT; stage++) begin
+    for (int stage = 0; stage < ADD_LAT - 1; stage++) begin
       if (sum_pipe[stage] && sum_tag_pipe[TAG_W*stage+:TAG_W] == lane_read_tag) sum_clash = 1'b1;
     end
   end
 
-  // an accumulator is never read back while its previous sum is still in the adder
+  // an accumulator is never read back while its previous sum is still in the adder, except in
+  // the cycle that sum leaves it
   a_rotation :
   assert property (@(posedge clk) disable iff (!rst_n) lane_read |-> !sum_clash);
 

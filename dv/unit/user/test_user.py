@@ -1,7 +1,11 @@
 """ust_user against a float64 computation of the per-user factors, the rates and the guard."""
 
 import math
+import os
 import random
+import subprocess
+import sys
+import tempfile
 
 import cocotb
 import numpy as np
@@ -16,8 +20,8 @@ DIM_W = 7
 USER_W = 4
 GUARD = 1.0 - 2.0 ** -10
 CTX = 4
-RF_REGS = 64
-RG_RATE = 44
+RG_RATE = 45
+JB_FIN = 2
 
 # Tolerances against float64. The unit rounds every step to the wide format (2^-24) and
 # the random cases keep R'_k within about 40 dB of sigma_k^2, so T_k and D_k are held to
@@ -215,25 +219,37 @@ async def run_iteration(dut, harness, job, hv, iteration, rows_step=None):
     dut.ctl_user_start.value = 0
     harness.rows_plan = plan
     start = harness.cycle
-    rates = []
+    rates = {}
+    finish = []
+    cores = (dut.u_core0, dut.u_core1)
     for _ in range(WATCHDOG):
         await FallingEdge(dut.clk)
-        # r_k is read from each bank's rate register as a group leaves the microprogram
-        if int(dut.prog_finish.value) and not int(dut.prog_fin.value):
-            valid = int(dut.prog_valid.value)
+        # r_k is read from each bank's rate register as a group leaves a core; the bank's
+        # first layer names the user
+        for core in cores:
+            if not int(core.core_done.value) or int(dut.job_state.value) == JB_FIN:
+                continue
+            valid = int(core.prog_valid.value)
+            finish.append((harness.cycle - start, bin(valid).count("1")))
+            layer0 = str(core.prog_layer0.value)
+            width = len(layer0) // CTX
             for ctx in range(CTX):
                 if valid >> ctx & 1:
-                    bits = int(dut.g_bank[ctx].bank_rf[RG_RATE].value)
-                    rates.append(wf(bits & 0xFFFF_FFFF))
+                    field = layer0[len(layer0) - width * (ctx + 1):len(layer0) - width * ctx]
+                    user = job.layer0.index(int(field, 2))
+                    assert user not in rates, f"user {user} finished twice"
+                    bits = int(core.g_bank[ctx].bank_rf[RG_RATE].value)
+                    rates[user] = wf(bits & 0xFFFF_FFFF)
         if int(dut.user_done.value):
             break
     else:
         raise AssertionError("watchdog: user_done never came")
     cycles = harness.cycle - start
-    assert len(rates) == job.k, f"{len(rates)} rates seen for {job.k} users"
+    assert sorted(rates) == list(range(job.k)), f"rates seen for users {sorted(rates)}"
+    rates = [rates[k] for k in range(job.k)]
     return dict(cycles=cycles, wsr=int(dut.user_wsr.value), guard=int(dut.user_guard_fail.value),
                 conv=int(dut.user_converged.value), numeric=int(dut.user_numeric.value),
-                rates=rates)
+                rates=rates, finish=finish)
 
 
 async def read_port(dut, req, addr_fields, data):
@@ -295,7 +311,8 @@ def rate_ok(got, want, weight=1.0):
 
 def random_hv(rng, job, spread_db=0.0):
     """HV with unit-power entries scaled by a gain per user, the gains spread over spread_db."""
-    hv = (rng.standard_normal((job.n, job.l)) + 1j * rng.standard_normal((job.n, job.l))) / math.sqrt(2)
+    shape = (job.n, job.l)
+    hv = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / math.sqrt(2)
     gains = [10 ** (-spread_db / 20 * k / max(1, job.k - 1)) for k in range(job.k)]
     for k in range(job.k):
         hv[job.row0[k]:job.row0[k] + job.nrx[k]] *= gains[k]
@@ -519,24 +536,49 @@ async def test_guard_and_convergence(dut):
         assert got2["conv"] == want_conv, (kind, factor, threshold, got2)
 
 
+# Plan figures for the large build at N_k = 4, d_k = 1 and L = 16: one user every 64 cycles
+# with every row ready, and about 250 cycles from the last rows of an HV pass at M = 64 to done.
+# An HV pass of eight rows takes 4M cycles plus about 6 of fill.
+PACE_TARGET = 64
+TAIL_TARGET = 250
+PASS_FILL = 6
+
+
 @cocotb.test()
 async def test_pace(dut):
-    """Cycles per user at N_k = 4 and L = L_max with every row ready at the start."""
+    """Cycles per user with every row ready, and the tail after the last rows at the HV pace."""
     harness = await setup(dut, 8)
     cfg = build()
     rng = np.random.default_rng(28)
-    k = cfg["l_max"]
-    k = min(k, cfg["k_max"], cfg["n_max"] // 4)
+    k = min(cfg["l_max"], cfg["k_max"], cfg["n_max"] // 4)
     job = make_job(rng, [4] * k, [1] * k)
     hv, _ = random_hv(rng, job)
     got, _, _ = await one_job(dut, harness, job, hv)
-    dut._log.info(f"pace: {got['cycles']} cycles for {k} users, {got['cycles'] / k:.1f} per user")
-    # rows of two users every 262 cycles, the HV pass at M = 64, and the tail after the last
-    step, every = 8, 262
-    got, _, _ = await one_job(dut, harness, job, hv, rows_step=(step, every))
-    last_rows = every * ((job.n + step - 1) // step)
-    dut._log.info(f"pace: {got['cycles']} cycles with rows every {every}, "
-                  f"{got['cycles'] - last_rows} after the last rows")
+    # the pace is the rate at which users leave the cores once the first group is out
+    finish = got["finish"]
+    pace = (finish[-1][0] - finish[0][0]) / sum(users for _, users in finish[1:])
+    dut._log.info(f"pace: {k} users with every row ready in {got['cycles']} cycles, "
+                  f"{got['cycles'] / k:.1f} per user from start to done")
+    dut._log.info(f"pace: groups done at {finish}, {pace:.1f} cycles per user after the "
+                  f"first (target {PACE_TARGET} in the large build)")
+
+    tails = {}
+    for m in (64, 32):
+        step, every = 8, 4 * m + PASS_FILL
+        got, _, _ = await one_job(dut, harness, job, hv, rows_step=(step, every))
+        last_rows = every * ((job.n + step - 1) // step)
+        tails[m] = got["cycles"] - last_rows
+        dut._log.info(f"pace: rows of two users every {every} cycles (M = {m}), done "
+                      f"{tails[m]} cycles after the last rows (target {TAIL_TARGET} at M = 64 "
+                      f"in the large build)")
+
+    # the tail target is not reached by this design (about 340 cycles), so it is reported
+    # rather than asserted
+    if cfg["l_max"] == 16:
+        assert pace <= PACE_TARGET, f"{pace:.1f} cycles per user, target {PACE_TARGET}"
+        if tails[64] > TAIL_TARGET:
+            dut._log.warning(f"known issue: tail {tails[64]} cycles at M = 64, "
+                             f"target {TAIL_TARGET}")
 
 
 @cocotb.test()
@@ -565,3 +607,19 @@ async def test_reset_in_iteration(dut):
     await FallingEdge(dut.clk)
     assert int(dut.user_done.value) == 0 and int(dut.user_mem_req.value) == 0
     await one_job(dut, harness, job, hv)
+
+
+@cocotb.test()
+async def test_program_current(dut):
+    """The committed microprogram is what its generator writes for the present latencies."""
+    here = os.path.dirname(os.path.abspath(__file__))
+    root = os.path.abspath(os.path.join(here, "..", "..", ".."))
+    with tempfile.TemporaryDirectory() as folder:
+        fresh = os.path.join(folder, "ust_user_prog.v")
+        subprocess.run([sys.executable, os.path.join(here, "user_prog.py"), fresh], check=True,
+                       capture_output=True)
+        with open(fresh) as f:
+            want = f.read()
+    with open(os.path.join(root, "rtl", "user", "ust_user_prog.v")) as f:
+        got = f.read()
+    assert got == want, "rtl/user/ust_user_prog.v is stale, run dv/unit/user/user_prog.py"

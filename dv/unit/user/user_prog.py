@@ -1,16 +1,49 @@
 #!/usr/bin/env python3
 """Writes rtl/user/ust_user_prog.v, the microprogram ROM of ust_user.
 
-Run from the repository root: python3 dv/unit/user/user_prog.py
+Run from the repository root: python3 dv/unit/user/user_prog.py [OUTPUT]
+The schedule is built from the pipeline latencies of rtl/include/ust_fmt.vh, so the ROM is
+regenerated whenever one of them changes.
 """
 
+import os
+import re
 import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+FMT = os.path.join(ROOT, "rtl", "include", "ust_fmt.vh")
+
+
+def read_latencies(path):
+    """The integer localparams of ust_fmt.vh, evaluated in file order."""
+    values = {}
+    pattern = re.compile(r"^\s*localparam\s+(UST_\w+)\s*=\s*([^;]+);")
+    with open(path) as f:
+        for line in f:
+            match = pattern.match(line)
+            if not match:
+                continue
+            name, expr = match.groups()
+            expr = re.sub(r"\bUST_\w+\b", lambda m: str(values[m.group(0)]), expr)
+            if re.fullmatch(r"[\d\s+*()-]+", expr):
+                values[name] = eval(expr)
+    return values
+
+
+FMT_VALUES = read_latencies(FMT)
 
 # operations
 OP_END, OP_CMUL, OP_CADD, OP_RSQ, OP_LOG, OP_STT, OP_STD = range(7)
 OP_NAMES = ["OP_END", "OP_CMUL", "OP_CADD", "OP_RSQ", "OP_LOG", "OP_STT", "OP_STD"]
 
-# register file map, shared with ust_user.v
+# a result is readable two cycles after it leaves its unit, one for the operand stage and one
+# for the write back
+UNIT_LATENCY = {OP_CMUL: FMT_VALUES["UST_CMUL_LAT"], OP_CADD: FMT_VALUES["UST_ADD_LAT"],
+                OP_RSQ: FMT_VALUES["UST_RSQRT_LAT"], OP_LOG: FMT_VALUES["UST_LOG2_LAT"]}
+LATENCY = {op: lat + 2 for op, lat in UNIT_LATENCY.items()}
+LATENCY.update({OP_STT: 1, OP_STD: 1})
+
+# register file map, shared with ust_user_core.v
 R = {}
 for a in range(4):
     for b in range(a + 1):
@@ -22,12 +55,14 @@ def X(a, s):
     return 14 + 2 * a + s
 
 
-SIG, ALPHA, SQA, WSR, WSRP, THR, GUARDV, DIFF, THV = range(22, 31)
-W22, W21, H22, IW22, C22, CC = range(31, 37)
-Y = [37, 38, 39, 40]
-SCH, HS, C11, RATE, LG, FA, FB, D0, D10, D11, RA = range(41, 52)
-TEMPS = list(range(52, 61))
+SIG, ALPHA, SQA = 22, 23, 24
+WSR, WSRP, THR, GUARDV, DIFF, THV, WSRB = range(25, 32)
+W22, W21, H22, IW22, C22, CC = range(32, 38)
+Y = [38, 39, 40, 41]
+SCH, HS, C11, RATE, LG, FA, FB, D0, D10, D11, RA = range(42, 53)
+TEMPS = list(range(53, 61))
 GUARDC, ONE, ZERO = 61, 62, 63
+SHARED = set(range(WSR, WSRB + 1))
 
 prog = []
 temp_next = [0]
@@ -44,8 +79,8 @@ def emit(op, dst=0, sa=0, sb=0, conj=0, neg=0, piv=0, d2=0, d1=0, slot=0, col=0,
                      slot=slot, col=col, note=note))
 
 
-def cmul(dst, a, b, conj=0, d2=0, note=""):
-    emit(OP_CMUL, dst, a, b, conj=conj, d2=d2, note=note)
+def cmul(dst, a, b, conj=0, d2=0, d1=0, note=""):
+    emit(OP_CMUL, dst, a, b, conj=conj, d2=d2, d1=d1, note=note)
 
 
 def cadd(dst, a, b, neg=0, piv=0, d2=0, d1=0, note=""):
@@ -60,8 +95,8 @@ def log(dst, a, d2=0, note=""):
     emit(OP_LOG, dst, a, d2=d2, note=note)
 
 
-def stt(src, slot, col, d2=0, note=""):
-    emit(OP_STT, 0, src, 0, d2=d2, slot=slot, col=col, note=note)
+def stt(src, slot, col, d2=0, d1=0, note=""):
+    emit(OP_STT, 0, src, 0, d2=d2, d1=d1, slot=slot, col=col, note=note)
 
 
 def std(lo, hi, slot, d2=0, note=""):
@@ -72,10 +107,11 @@ def end(note=""):
     emit(OP_END, note=note)
 
 
-# end of iteration: guard and convergence operands
+# end of iteration: the second core's sum, then guard and convergence operands
 cmul(GUARDV, WSRP, GUARDC, note="guard level")
-cadd(DIFF, WSR, WSRP, neg=1, note="rate gain")
 cmul(THV, THR, WSRP, note="convergence level")
+cadd(WSR, WSR, WSRB, note="both cores")
+cadd(DIFF, WSR, WSRP, neg=1, note="rate gain")
 end()
 user_pc = len(prog)
 
@@ -84,8 +120,7 @@ t = tmp()
 rsq(t, ALPHA, note="sqrt alpha")
 cmul(SQA, ALPHA, t)
 
-# cholesky of R', right-looking, pivots checked at their last update
-cadd(R[(0, 0)], R[(0, 0)], ZERO, piv=1, note="cholesky")
+# cholesky of R', right-looking, with the first pivot checked as the group is loaded
 for c in range(4):
     rsq(G[c], R[(c, c)])
     for i in range(c + 1, 4):
@@ -99,7 +134,7 @@ for c in range(4):
 # z = L^-1 HV_own, both columns
 for c in range(4):
     for s in range(2):
-        cmul(X(c, s), X(c, s), G[c], d2=s, note="forward" if c == 0 and s == 0 else "")
+        cmul(X(c, s), X(c, s), G[c], d2=s)
     for i in range(c + 1, 4):
         for s in range(2):
             t = tmp()
@@ -110,7 +145,7 @@ for c in range(4):
 terms = []
 for a in range(4):
     t = tmp()
-    cmul(t, X(a, 1), X(a, 1), conj=1, d2=1, note="weights" if a == 0 else "")
+    cmul(t, X(a, 1), X(a, 1), conj=1, d2=1)
     cadd(W22, ONE if a == 0 else W22, t, d2=1)
     terms.append(tmp())
     cmul(terms[-1], X(a, 0), X(a, 1), conj=1, d2=1)
@@ -118,8 +153,8 @@ cadd(W21, terms[0], terms[1], d2=1)
 cadd(W21, W21, terms[2], d2=1)
 cadd(W21, W21, terms[3], d2=1)
 
-# C factor, schur pivot without cancellation; with one stream y = z_1 and the pivot is W11
-rsq(H22, W22, d2=1, note="c factor")
+# C factor, schur pivot without cancellation; with one stream y = z_1 is read in place
+rsq(H22, W22, d2=1)
 cmul(IW22, H22, H22, d2=1)
 cmul(C22, W22, H22, d2=1)
 cmul(CC, W21, IW22, d2=1)
@@ -127,27 +162,27 @@ for a in range(4):
     t = tmp()
     cmul(t, CC, X(a, 1), d2=1)
     cadd(Y[a], X(a, 0), t, neg=1, d2=1)
-    cadd(Y[a], X(a, 0), ZERO, d1=1)
 t = tmp()
 cmul(t, CC, CC, conj=1, d2=1)
 cadd(SCH, ONE, t, d2=1)
-cadd(SCH, ONE, ZERO, d1=1)
 for a in range(4):
     t = tmp()
-    cmul(t, Y[a], Y[a], conj=1)
-    cadd(SCH, SCH, t)
+    cmul(t, Y[a], Y[a], conj=1, d2=1)
+    cadd(SCH, SCH, t, d2=1)
+    t = tmp()
+    cmul(t, X(a, 0), X(a, 0), conj=1, d1=1)
+    cadd(SCH, ONE if a == 0 else SCH, t, d1=1)
 rsq(HS, SCH)
 cmul(C11, SCH, HS)
 
 # rate
-log(RATE, SCH, note="rate")
+log(RATE, SCH)
 log(LG, W22, d2=1)
 cadd(RATE, RATE, LG, d2=1)
 cmul(RA, ALPHA, RATE)
-cadd(WSR, WSR, RA)
 
 # D rows
-cmul(D0, SQA, C11, note="d rows")
+cmul(D0, SQA, C11)
 std(D0, ZERO, 0)
 cmul(FB, SQA, H22, d2=1)
 cmul(D10, FB, W21, d2=1)
@@ -156,33 +191,67 @@ std(D10, D11, 1, d2=1)
 cmul(FA, SQA, HS)
 
 
-# u = L^-H v for v = y and v = z_2, in place
+# two streams: u = L^-H v for v = y and v = z_2, into Y and in place
 def vreg(a, s):
     return Y[a] if s == 0 else X(a, 1)
 
 
 for c in range(3, -1, -1):
     for s in range(2):
-        cmul(vreg(c, s), vreg(c, s), G[c], d2=s, note="backward" if c == 3 and s == 0 else "")
+        cmul(vreg(c, s), vreg(c, s), G[c], d2=1)
     for i in range(c):
         for s in range(2):
             t = tmp()
-            cmul(t, vreg(c, s), R[(c, i)], conj=1, d2=s)
-            cadd(vreg(i, s), vreg(i, s), t, neg=1, d2=s)
+            cmul(t, vreg(c, s), R[(c, i)], conj=1, d2=1)
+            cadd(vreg(i, s), vreg(i, s), t, neg=1, d2=1)
 
-# T rows
 for s, scale in ((0, FA), (1, FB)):
     for q in range(4):
         t = tmp()
-        cmul(t, scale, vreg(q, s), conj=1, d2=s, note="t rows" if q == 0 and s == 0 else "")
-        stt(t, s, q, d2=s)
+        cmul(t, scale, vreg(q, s), conj=1, d2=1)
+        stt(t, s, q, d2=1)
+
+# One stream: u = L^-H z with the last pivot split off, so that little waits on it. Over the
+# leading three rows a = L'^-H z' and bb = L'^-T l_3, where l_3 holds L[3, 0..2]. Then
+# u_3 = g_3 z_3 and u_i = a_i - conj(bb_i) u_3. Both short solves use m_ki = g_i L[k, i], which
+# takes the pivot scaling off their chains. The registers of the second stream are free in
+# these users.
+BB = [X(0, 1), X(1, 1), X(2, 1)]
+M = {(1, 0): W22, (2, 0): W21, (2, 1): H22}
+for (k, i), reg in M.items():
+    cmul(reg, R[(k, i)], G[i], d1=1)
+for i in range(3):
+    cmul(BB[i], R[(3, i)], G[i], d1=1)
+    cmul(Y[i], X(i, 0), G[i], d1=1)
+for k, i in ((2, 1), (2, 0), (1, 0)):
+    t = tmp()
+    cmul(t, M[(k, i)], BB[k], d1=1)
+    cadd(BB[i], BB[i], t, neg=1, d1=1)
+    t = tmp()
+    cmul(t, Y[k], M[(k, i)], conj=1, d1=1)
+    cadd(Y[i], Y[i], t, neg=1, d1=1)
+cmul(Y[3], X(3, 0), G[3], d1=1)
+for q in range(3):
+    t = tmp()
+    cmul(t, Y[3], BB[q], conj=1, d1=1)
+    cadd(Y[q], Y[q], t, neg=1, d1=1)
+for q in range(4):
+    t = tmp()
+    cmul(t, FA, Y[q], conj=1, d1=1)
+    stt(t, 0, q, d1=1)
+
+# the weighted rate goes into the core's running sum last, because every user of a group
+# waits on that shared register in turn
+tail = dict(op=OP_CADD, dst=WSR, sa=WSR, sb=RA, conj=0, neg=0, piv=0, d2=0, d1=0, slot=0,
+            col=0, note="")
 end()
 
-# Reorder the user section by list scheduling. Every instruction issues once per user of
-# a group (CONTEXTS slots) and a result is readable LAT + 2 cycles after its issue. Register
-# dependencies of every kind are kept, so the order only changes where results cannot.
-CONTEXTS = 4
-LATENCY = {OP_CMUL: 9, OP_CADD: 6, OP_RSQ: 14, OP_LOG: 10, OP_STT: 1, OP_STD: 1}
+# Reorder the user section by list scheduling. Every instruction issues once per user of a
+# group, and one that only some users run costs nothing in a group without them. The order is
+# chosen for two single-stream users, the group that each HV pass delivers, and full groups of
+# four lose little by it. Register dependencies of every kind are kept, so the order only
+# changes where results cannot.
+CONTEXTS = 2
 CONSTANTS = {GUARDC, ONE, ZERO}
 
 
@@ -197,11 +266,22 @@ def writes(ins):
     return {ins["dst"]} if ins["op"] in (OP_CMUL, OP_CADD, OP_RSQ, OP_LOG) else set()
 
 
+def exclusive(first, second):
+    """True when no user runs both instructions, so their registers are never the same."""
+    return (first["d1"] and second["d2"]) or (first["d2"] and second["d1"])
+
+
+def runs(ins, streams):
+    return not (ins["d2"] and streams == 1) and not (ins["d1"] and streams == 2)
+
+
 def schedule(body):
     count = len(body)
     preds = [dict() for _ in range(count)]
     for j in range(count):
         for i in range(j):
+            if exclusive(body[i], body[j]):
+                continue
             if writes(body[i]) & reads(body[j]) or writes(body[i]) & writes(body[j]):
                 preds[j][i] = LATENCY[body[i]["op"]]
             elif reads(body[i]) & writes(body[j]):
@@ -232,20 +312,46 @@ def schedule(body):
         pick = max(ready, key=lambda j: (depth[j], -j))
         issued[pick] = time
         order.append(pick)
-        time += CONTEXTS
-    return [body[j] for j in order], time
+        if runs(body[pick], 1):
+            time += CONTEXTS
+    return [body[j] for j in order]
+
+
+def group_cycles(section, users, streams):
+    """Cycles the in-order core spends on section for a group of users with d_k = streams."""
+    ready = {}
+    time = 0
+    last = 0
+    for ins in section:
+        if not runs(ins, streams):
+            continue
+        for user in range(users):
+            key = lambda reg: reg if reg in SHARED else (user, reg)
+            at = max([time] + [ready.get(key(r), 0) for r in reads(ins) | writes(ins)])
+            time = at + 1
+            for reg in writes(ins):
+                ready[key(reg)] = at + LATENCY[ins["op"]]
+                last = max(last, ready[key(reg)])
+    return max(time, last)
 
 
 body = prog[user_pc:-1]
-notes = [ins["note"] for ins in body]
 for ins in body:
     ins["note"] = ""
-body, span = schedule(body)
+body = schedule(body) + [tail]
 body[0]["note"] = "user section, list scheduled"
 prog[user_pc:-1] = body
 
 PC_W = 8
 assert len(prog) <= 1 << PC_W
+
+
+def next_pc(pc, streams):
+    """The next instruction that a group of users with d_k = streams runs."""
+    nxt = pc + 1
+    while prog[nxt]["op"] != OP_END and not runs(prog[nxt], streams):
+        nxt += 1
+    return nxt
 
 
 def word(ins):
@@ -269,6 +375,8 @@ out.append("// generated by dv/unit/user/user_prog.py, edit that script instead"
 out.append("module ust_user_prog (")
 out.append("    prog_pc,")
 out.append("    prog_word,")
+out.append("    prog_next_d1,")
+out.append("    prog_next_d2,")
 out.append("    prog_user_pc")
 out.append(");")
 out.append("")
@@ -287,9 +395,24 @@ out.append("  localparam [5:0] F_SLOT1 = 6'b000001;")
 out.append("")
 out.append("  input [PC_W-1:0] prog_pc;")
 out.append("  output reg [WORD_W-1:0] prog_word;")
+out.append("  output reg [PC_W-1:0] prog_next_d1;")
+out.append("  output reg [PC_W-1:0] prog_next_d2;")
 out.append("  output [PC_W-1:0] prog_user_pc;")
 out.append("")
 out.append("  assign prog_user_pc = %d'd%d;" % (PC_W, user_pc))
+out.append("")
+out.append("  // the next instruction of a group whose users all have one stream, or all two")
+out.append("  always @(*) begin")
+out.append("    case (prog_pc)")
+for i, ins in enumerate(prog):
+    if ins["op"] == OP_END:
+        continue
+    n1, n2 = next_pc(i, 1), next_pc(i, 2)
+    out.append("      %d'd%d: {prog_next_d1, prog_next_d2} = {%d'd%d, %d'd%d};"
+               % (PC_W, i, PC_W, n1, PC_W, n2))
+out.append("      default: {prog_next_d1, prog_next_d2} = {prog_pc + 1'b1, prog_pc + 1'b1};")
+out.append("    endcase")
+out.append("  end")
 out.append("")
 out.append("  always @(*) begin")
 out.append("    case (prog_pc)")
@@ -303,7 +426,14 @@ out.append("  end")
 out.append("")
 out.append("endmodule")
 
-path = sys.argv[1] if len(sys.argv) > 1 else "rtl/user/ust_user_prog.v"
-with open(path, "w") as f:
-    f.write("\n".join(out) + "\n")
-print("%d instructions, user section at %d, scheduled span %d cycles" % (len(prog), user_pc, span))
+if __name__ == "__main__":
+    path = sys.argv[1] if len(sys.argv) > 1 else os.path.join(ROOT, "rtl", "user",
+                                                              "ust_user_prog.v")
+    with open(path, "w") as f:
+        f.write("\n".join(out) + "\n")
+    section = prog[user_pc:-1]
+    lat = ", ".join("%s %d" % (OP_NAMES[op][3:].lower(), UNIT_LATENCY[op]) for op in UNIT_LATENCY)
+    print("%d instructions, user section at %d, latencies %s" % (len(prog), user_pc, lat))
+    for users in (1, 2, 4):
+        print("group of %d: %d cycles with d_k = 1, %d with d_k = 2" % (
+            users, group_cycles(section, users, 1), group_cycles(section, users, 2)))

@@ -1,0 +1,529 @@
+module ust_user_core (
+    clk,
+    rst_n,
+    core_clear,
+    core_thr,
+    core_take,
+    core_group_valid,
+    core_group_d2,
+    core_group_layer0,
+    core_group_alpha,
+    core_group_sigma2,
+    core_group_r,
+    core_group_x,
+    core_fin,
+    core_wsrb,
+    core_save,
+    core_store_hold,
+    core_idle,
+    core_done,
+    core_store_issue,
+    core_t_wr,
+    core_t_addr,
+    core_t_data,
+    core_d_wr,
+    core_d_addr,
+    core_d_data,
+    core_numeric,
+    core_wsr,
+    core_thr_set,
+    core_guard,
+    core_diff,
+    core_thv
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // only a few of the shared constants are used here
+  `include "ust_build.vh"
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam W = UST_WIDE_W;
+  localparam CW = UST_CWIDE_W;
+  localparam LAYER_W = $clog2(UST_L_MAX);
+  localparam T_ADDR_W = LAYER_W + 2;
+  localparam D_W = 2 * CW;
+  localparam PC_W = 8;
+  localparam WORD_W = 29;
+
+  // register file map, shared with the microprogram generator
+  localparam RF_ADDR_W = 6;
+  localparam RF_REGS = 64;
+  localparam R_REGS = 10;
+  localparam X_REGS = 8;
+  localparam integer IX_X00 = 14;
+  localparam [RF_ADDR_W-1:0] RG_SIG = 6'd22;
+  localparam [RF_ADDR_W-1:0] RG_ALPHA = 6'd23;
+  localparam [RF_ADDR_W-1:0] RG_WSR = 6'd25;
+  localparam [RF_ADDR_W-1:0] RG_WSRP = 6'd26;
+  localparam [RF_ADDR_W-1:0] RG_THR = 6'd27;
+  localparam [RF_ADDR_W-1:0] RG_GUARDV = 6'd28;
+  localparam [RF_ADDR_W-1:0] RG_DIFF = 6'd29;
+  localparam [RF_ADDR_W-1:0] RG_THV = 6'd30;
+  localparam [RF_ADDR_W-1:0] RG_WSRB = 6'd31;
+  localparam [RF_ADDR_W-1:0] RG_GUARDC = 6'd61;
+  localparam [RF_ADDR_W-1:0] RG_ONE = 6'd62;
+  localparam [RF_ADDR_W-1:0] RG_ZERO = 6'd63;
+  localparam [RF_ADDR_W-1:0] RG_SHARED_LO = RG_WSR;
+  localparam [RF_ADDR_W-1:0] RG_SHARED_HI = RG_WSRB;
+
+  // 1 - 2^-10
+  localparam [W-1:0] GUARD_FACTOR = 32'h3f7f_c000;
+
+  // microprogram word
+  localparam [2:0] OP_END = 3'd0;
+  localparam [2:0] OP_CMUL = 3'd1;
+  localparam [2:0] OP_CADD = 3'd2;
+  localparam [2:0] OP_RSQ = 3'd3;
+  localparam [2:0] OP_LOG = 3'd4;
+  localparam [2:0] OP_STT = 3'd5;
+  localparam [2:0] OP_STD = 3'd6;
+
+  // users of a group run through the microprogram in lockstep
+  localparam CTX = 4;
+  localparam CTX_W = 2;
+  localparam PHYS_W = CTX_W + RF_ADDR_W;
+  localparam RF_DEPTH = CTX * RF_REGS;
+
+  localparam CO_WAIT = 1'b0;
+  localparam CO_RUN = 1'b1;
+
+  input clk;
+  input rst_n;
+  input core_clear;
+  input [W-1:0] core_thr;
+  input core_take;
+  input [CTX-1:0] core_group_valid;
+  input [CTX-1:0] core_group_d2;
+  input [LAYER_W*CTX-1:0] core_group_layer0;
+  input [W*CTX-1:0] core_group_alpha;
+  input [W*CTX-1:0] core_group_sigma2;
+  input [CW*R_REGS*CTX-1:0] core_group_r;
+  input [CW*X_REGS*CTX-1:0] core_group_x;
+  input core_fin;
+  input [W-1:0] core_wsrb;
+  input core_save;
+  input core_store_hold;
+  output core_idle;
+  output reg core_done;
+  output core_store_issue;
+  output reg core_t_wr;
+  output reg [T_ADDR_W-1:0] core_t_addr;
+  output reg [CW-1:0] core_t_data;
+  output reg core_d_wr;
+  output reg [LAYER_W-1:0] core_d_addr;
+  output reg [D_W-1:0] core_d_data;
+  output reg core_numeric;
+  output [W-1:0] core_wsr;
+  output core_thr_set;
+  output [W-1:0] core_guard;
+  output [W-1:0] core_diff;
+  output [W-1:0] core_thv;
+
+  function wide_nonpos;
+    input [W-1:0] x;
+    begin
+      wide_nonpos = x[W-1] | (x[W-2:UST_WIDE_FRAC_W] == {UST_EXP_W{1'b0}});
+    end
+  endfunction
+
+  reg prog_state;
+  reg [PC_W-1:0] prog_pc;
+  reg [CTX_W-1:0] prog_ctx;
+  reg [CTX-1:0] prog_valid;
+  reg [CTX-1:0] prog_d2;
+  reg [LAYER_W*CTX-1:0] prog_layer0;
+  reg [RF_DEPTH-1:0] prog_pending;
+
+  assign core_idle = (prog_state == CO_WAIT);
+
+  // fetch and decode
+  wire [WORD_W-1:0] prog_word;
+  wire [  PC_W-1:0] prog_next_d1;
+  wire [  PC_W-1:0] prog_next_d2;
+  wire [  PC_W-1:0] prog_user_pc;
+
+  ust_user_prog u_prog (
+      .prog_pc(prog_pc),
+      .prog_word(prog_word),
+      .prog_next_d1(prog_next_d1),
+      .prog_next_d2(prog_next_d2),
+      .prog_user_pc(prog_user_pc)
+  );
+
+  wire [2:0] ins_op = prog_word[28:26];
+  wire ins_conj = prog_word[25];
+  wire ins_neg = prog_word[24];
+  wire ins_piv = prog_word[23];
+  wire ins_d2 = prog_word[22];
+  wire ins_d1 = prog_word[21];
+  wire ins_slot = prog_word[20];
+  wire [1:0] ins_col = prog_word[19:18];
+  wire [RF_ADDR_W-1:0] ins_dst = prog_word[17:12];
+  wire [RF_ADDR_W-1:0] ins_sa = prog_word[11:6];
+  wire [RF_ADDR_W-1:0] ins_sb = prog_word[5:0];
+
+  // shared registers live in bank 0
+  function [PHYS_W-1:0] phys;
+    input [CTX_W-1:0] ctx;
+    input [RF_ADDR_W-1:0] addr;
+    begin
+      if (addr >= RG_SHARED_LO && addr <= RG_SHARED_HI) phys = {{CTX_W{1'b0}}, addr};
+      else phys = {ctx, addr};
+    end
+  endfunction
+
+  wire [PHYS_W-1:0] ins_pa = phys(prog_ctx, ins_sa);
+  wire [PHYS_W-1:0] ins_pb = phys(prog_ctx, ins_sb);
+  wire [PHYS_W-1:0] ins_pd = phys(prog_ctx, ins_dst);
+  wire [LAYER_W-1:0] ins_layer0 = prog_layer0[LAYER_W*prog_ctx+:LAYER_W];
+
+  wire prog_run = (prog_state == CO_RUN);
+  wire ins_end = (ins_op == OP_END);
+  wire [CTX-1:0] ins_active = prog_valid & (ins_d2 ? prog_d2 : ins_d1 ? ~prog_d2 : {CTX{1'b1}});
+  wire ins_skip = !ins_active[prog_ctx];
+  wire ins_uses_b = (ins_op == OP_CMUL) || (ins_op == OP_CADD) || (ins_op == OP_STD);
+  wire ins_writes = (ins_op == OP_CMUL) || (ins_op == OP_CADD) || (ins_op == OP_RSQ) ||
+      (ins_op == OP_LOG);
+  wire ins_store = (ins_op == OP_STT) || (ins_op == OP_STD);
+  wire ins_hazard = prog_pending[ins_pa] || (ins_uses_b && prog_pending[ins_pb]) ||
+      (ins_writes && prog_pending[ins_pd]) || (ins_store && core_store_hold);
+  wire prog_issue = prog_run && !ins_end && !ins_skip && !ins_hazard;
+  wire prog_step = prog_run && !ins_end && (ins_skip || !ins_hazard);
+  wire prog_finish = prog_run && ins_end && (prog_pending == {RF_DEPTH{1'b0}});
+
+  assign core_store_issue = prog_issue && ins_store;
+
+  // the next context that runs this instruction, or the next instruction
+  reg [CTX_W-1:0] ctx_next;
+  reg ctx_more;
+  integer ctx_scan;
+
+  always @(*) begin
+    ctx_next = {CTX_W{1'b0}};
+    ctx_more = 1'b0;
+    for (ctx_scan = CTX - 1; ctx_scan >= 0; ctx_scan = ctx_scan - 1) begin
+      if (ins_active[ctx_scan] && ctx_scan > prog_ctx) begin
+        ctx_next = ctx_scan[CTX_W-1:0];
+        ctx_more = 1'b1;
+      end
+    end
+  end
+
+  wire ins_none = (ins_active == {CTX{1'b0}});
+
+  // every instruction starts at the first user of the group
+  function [CTX_W-1:0] first_ctx;
+    input [CTX-1:0] valid;
+    integer scan;
+    begin
+      first_ctx = {CTX_W{1'b0}};
+      for (scan = CTX - 1; scan >= 0; scan = scan - 1) begin
+        if (valid[scan]) first_ctx = scan[CTX_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [CTX_W-1:0] ctx_first = first_ctx(prog_valid);
+  wire group_any_d1 = |(prog_valid & ~prog_d2);
+  wire group_any_d2 = |(prog_valid & prog_d2);
+  wire [PC_W-1:0] pc_next = !group_any_d2 ? prog_next_d1 : !group_any_d1 ? prog_next_d2 :
+      prog_pc + 1'b1;
+
+  // register file reads
+  wire [CW*CTX-1:0] bank_read_a;
+  wire [CW*CTX-1:0] bank_read_b;
+  wire [CW*CTX-1:0] bank_sigma;
+  wire [CTX_W-1:0] ins_bank_a = ins_pa[PHYS_W-1:RF_ADDR_W];
+  wire [CTX_W-1:0] ins_bank_b = ins_pb[PHYS_W-1:RF_ADDR_W];
+  reg [CW-1:0] rf_read_a;
+  reg [CW-1:0] rf_read_b;
+
+  always @(*) begin
+    case (ins_sa)
+      RG_GUARDC: rf_read_a = {{W{1'b0}}, GUARD_FACTOR};
+      RG_ONE: rf_read_a = {{W{1'b0}}, UST_WIDE_ONE};
+      RG_ZERO: rf_read_a = {CW{1'b0}};
+      default: rf_read_a = bank_read_a[CW*ins_bank_a+:CW];
+    endcase
+    case (ins_sb)
+      RG_GUARDC: rf_read_b = {{W{1'b0}}, GUARD_FACTOR};
+      RG_ONE: rf_read_b = {{W{1'b0}}, UST_WIDE_ONE};
+      RG_ZERO: rf_read_b = {CW{1'b0}};
+      default: rf_read_b = bank_read_b[CW*ins_bank_b+:CW];
+    endcase
+  end
+
+  wire [CW-1:0] rf_read_b_signed = ins_neg ? {~rf_read_b[CW-1], rf_read_b[CW-2:W], ~rf_read_b[W-1],
+      rf_read_b[W-2:0]} : rf_read_b;
+
+  // operand stage
+  reg cmul_vld_s1;
+  reg [PHYS_W-1:0] cmul_dst_s1;
+  reg [CW-1:0] cmul_a_s1;
+  reg [CW-1:0] cmul_b_s1;
+  reg cmul_conj_s1;
+  reg cadd_vld_s1;
+  reg cadd_piv_s1;
+  reg [PHYS_W-1:0] cadd_dst_s1;
+  reg [CW-1:0] cadd_a_s1;
+  reg [CW-1:0] cadd_b_s1;
+  reg rsq_vld_s1;
+  reg [PHYS_W-1:0] rsq_dst_s1;
+  reg [W-1:0] rsq_a_s1;
+  reg log_vld_s1;
+  reg [PHYS_W-1:0] log_dst_s1;
+  reg [W-1:0] log_a_s1;
+
+  // unit outputs and their tags
+  wire [CW-1:0] cmul_y;
+  wire [CW-1:0] cadd_y;
+  wire [W-1:0] rsq_y;
+  wire [W-1:0] log_y;
+  reg [UST_CMUL_LAT-1:0] cmul_vld_pipe;
+  reg [PHYS_W*UST_CMUL_LAT-1:0] cmul_dst_pipe;
+  reg [UST_ADD_LAT-1:0] cadd_vld_pipe;
+  reg [UST_ADD_LAT-1:0] cadd_piv_pipe;
+  reg [PHYS_W*UST_ADD_LAT-1:0] cadd_dst_pipe;
+  reg [UST_RSQRT_LAT-1:0] rsq_vld_pipe;
+  reg [PHYS_W*UST_RSQRT_LAT-1:0] rsq_dst_pipe;
+  reg [UST_LOG2_LAT-1:0] log_vld_pipe;
+  reg [PHYS_W*UST_LOG2_LAT-1:0] log_dst_pipe;
+
+  wire cmul_wb = cmul_vld_pipe[UST_CMUL_LAT-1];
+  wire [PHYS_W-1:0] cmul_out_dst = cmul_dst_pipe[PHYS_W*UST_CMUL_LAT-1-:PHYS_W];
+  wire cadd_wb = cadd_vld_pipe[UST_ADD_LAT-1];
+  wire cadd_out_piv = cadd_piv_pipe[UST_ADD_LAT-1];
+  wire [PHYS_W-1:0] cadd_out_dst = cadd_dst_pipe[PHYS_W*UST_ADD_LAT-1-:PHYS_W];
+  wire rsq_wb = rsq_vld_pipe[UST_RSQRT_LAT-1];
+  wire [PHYS_W-1:0] rsq_out_dst = rsq_dst_pipe[PHYS_W*UST_RSQRT_LAT-1-:PHYS_W];
+  wire log_wb = log_vld_pipe[UST_LOG2_LAT-1];
+  wire [PHYS_W-1:0] log_out_dst = log_dst_pipe[PHYS_W*UST_LOG2_LAT-1-:PHYS_W];
+
+  // a pivot at or below zero is replaced by the user's sigma^2
+  wire cadd_fix = cadd_out_piv && wide_nonpos(cadd_y[W-1:0]);
+  wire [CTX_W-1:0] cadd_out_ctx = cadd_out_dst[PHYS_W-1:RF_ADDR_W];
+  wire [CW-1:0] cadd_wb_data = cadd_fix ? bank_sigma[CW*cadd_out_ctx+:CW] : cadd_y;
+
+  // the first pivot gets the same rule as the group is loaded
+  reg [CTX-1:0] take_fix;
+  integer fix_ctx;
+
+  always @(*) begin
+    for (fix_ctx = 0; fix_ctx < CTX; fix_ctx = fix_ctx + 1) begin
+      take_fix[fix_ctx] = core_group_valid[fix_ctx] &&
+          wide_nonpos(core_group_r[CW*R_REGS*fix_ctx+:W]);
+    end
+  end
+
+  ust_cmul u_cmul (
+      .clk(clk),
+      .a(cmul_a_s1),
+      .b(cmul_b_s1),
+      .conj_b(cmul_conj_s1),
+      .y(cmul_y)
+  );
+
+  ust_cadd u_cadd (
+      .clk(clk),
+      .a  (cadd_a_s1),
+      .b  (cadd_b_s1),
+      .y  (cadd_y)
+  );
+
+  ust_fp_rsqrt u_rsqrt (
+      .clk(clk),
+      .a  (rsq_a_s1),
+      .y  (rsq_y)
+  );
+
+  ust_fp_log2 u_log2 (
+      .clk(clk),
+      .a  (log_a_s1),
+      .y  (log_y)
+  );
+
+  // sequencing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_state <= CO_WAIT;
+      prog_pc <= {PC_W{1'b0}};
+      prog_ctx <= {CTX_W{1'b0}};
+      prog_valid <= {CTX{1'b0}};
+      core_done <= 1'b0;
+      core_numeric <= 1'b0;
+    end else begin
+      core_done <= 1'b0;
+      core_numeric <= (cadd_wb && cadd_fix) || (core_take && take_fix != {CTX{1'b0}});
+      case (prog_state)
+        CO_WAIT: begin
+          if (core_take) begin
+            prog_state <= CO_RUN;
+            prog_pc <= prog_user_pc;
+            prog_ctx <= first_ctx(core_group_valid);
+            prog_valid <= core_group_valid;
+          end else if (core_fin) begin
+            prog_state <= CO_RUN;
+            prog_pc <= {PC_W{1'b0}};
+            prog_ctx <= {CTX_W{1'b0}};
+            prog_valid <= {{(CTX - 1) {1'b0}}, 1'b1};
+          end
+        end
+        CO_RUN: begin
+          if (prog_step) begin
+            if (ctx_more && !ins_none) begin
+              prog_ctx <= ctx_next;
+            end else begin
+              prog_ctx <= ctx_first;
+              prog_pc  <= pc_next;
+            end
+          end
+          if (prog_finish) begin
+            prog_state <= CO_WAIT;
+            core_done  <= 1'b1;
+          end
+        end
+        default: prog_state <= CO_WAIT;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (core_take) begin
+      prog_d2 <= core_group_d2;
+      prog_layer0 <= core_group_layer0;
+    end else if (core_fin) begin
+      prog_d2 <= {CTX{1'b0}};
+    end
+  end
+
+  // scoreboard
+  reg [RF_DEPTH-1:0] pending_set;
+  reg [RF_DEPTH-1:0] pending_clr;
+
+  always @(*) begin
+    pending_set = {RF_DEPTH{1'b0}};
+    pending_clr = {RF_DEPTH{1'b0}};
+    if (prog_issue && ins_writes) pending_set[ins_pd] = 1'b1;
+    if (cmul_wb) pending_clr[cmul_out_dst] = 1'b1;
+    if (cadd_wb) pending_clr[cadd_out_dst] = 1'b1;
+    if (rsq_wb) pending_clr[rsq_out_dst] = 1'b1;
+    if (log_wb) pending_clr[log_out_dst] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_pending <= {RF_DEPTH{1'b0}};
+      cmul_vld_s1 <= 1'b0;
+      cadd_vld_s1 <= 1'b0;
+      rsq_vld_s1 <= 1'b0;
+      log_vld_s1 <= 1'b0;
+      core_t_wr <= 1'b0;
+      core_d_wr <= 1'b0;
+      cmul_vld_pipe <= {UST_CMUL_LAT{1'b0}};
+      cadd_vld_pipe <= {UST_ADD_LAT{1'b0}};
+      rsq_vld_pipe <= {UST_RSQRT_LAT{1'b0}};
+      log_vld_pipe <= {UST_LOG2_LAT{1'b0}};
+    end else begin
+      prog_pending <= (prog_pending | pending_set) & ~pending_clr;
+      cmul_vld_s1 <= prog_issue && ins_op == OP_CMUL;
+      cadd_vld_s1 <= prog_issue && ins_op == OP_CADD;
+      rsq_vld_s1 <= prog_issue && ins_op == OP_RSQ;
+      log_vld_s1 <= prog_issue && ins_op == OP_LOG;
+      core_t_wr <= prog_issue && ins_op == OP_STT;
+      core_d_wr <= prog_issue && ins_op == OP_STD;
+      cmul_vld_pipe <= {cmul_vld_pipe[UST_CMUL_LAT-2:0], cmul_vld_s1};
+      cadd_vld_pipe <= {cadd_vld_pipe[UST_ADD_LAT-2:0], cadd_vld_s1};
+      rsq_vld_pipe <= {rsq_vld_pipe[UST_RSQRT_LAT-2:0], rsq_vld_s1};
+      log_vld_pipe <= {log_vld_pipe[UST_LOG2_LAT-2:0], log_vld_s1};
+    end
+  end
+
+  // operands and tags
+  always @(posedge clk) begin
+    cmul_a_s1 <= rf_read_a;
+    cmul_b_s1 <= rf_read_b;
+    cmul_conj_s1 <= ins_conj;
+    cmul_dst_s1 <= ins_pd;
+    cadd_a_s1 <= rf_read_a;
+    cadd_b_s1 <= rf_read_b_signed;
+    cadd_piv_s1 <= ins_piv;
+    cadd_dst_s1 <= ins_pd;
+    rsq_a_s1 <= rf_read_a[W-1:0];
+    rsq_dst_s1 <= ins_pd;
+    log_a_s1 <= rf_read_a[W-1:0];
+    log_dst_s1 <= ins_pd;
+    core_t_addr <= {ins_layer0 + {{(LAYER_W - 1) {1'b0}}, ins_slot}, ins_col};
+    core_t_data <= rf_read_a;
+    core_d_addr <= ins_layer0 + {{(LAYER_W - 1) {1'b0}}, ins_slot};
+    core_d_data <= {rf_read_b, rf_read_a};
+
+    cmul_dst_pipe <= {cmul_dst_pipe[PHYS_W*(UST_CMUL_LAT-1)-1:0], cmul_dst_s1};
+    cadd_piv_pipe <= {cadd_piv_pipe[UST_ADD_LAT-2:0], cadd_piv_s1};
+    cadd_dst_pipe <= {cadd_dst_pipe[PHYS_W*(UST_ADD_LAT-1)-1:0], cadd_dst_s1};
+    rsq_dst_pipe <= {rsq_dst_pipe[PHYS_W*(UST_RSQRT_LAT-1)-1:0], rsq_dst_s1};
+    log_dst_pipe <= {log_dst_pipe[PHYS_W*(UST_LOG2_LAT-1)-1:0], log_dst_s1};
+  end
+
+  // register file banks, one per user of the group, shared registers in bank 0
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < CTX; bank = bank + 1) begin : g_bank
+      reg [CW-1:0] bank_rf[0:RF_REGS-1];
+      wire [W-1:0] take_sigma = core_group_sigma2[W*bank+:W];
+      integer reg_idx;
+
+      always @(posedge clk) begin
+        if (core_take) begin
+          for (reg_idx = 0; reg_idx < R_REGS; reg_idx = reg_idx + 1) begin
+            bank_rf[reg_idx] <= core_group_r[CW*(R_REGS*bank+reg_idx)+:CW];
+          end
+          if (take_fix[bank]) bank_rf[0] <= {{W{1'b0}}, take_sigma};
+          for (reg_idx = 0; reg_idx < X_REGS; reg_idx = reg_idx + 1) begin
+            bank_rf[IX_X00+reg_idx] <= core_group_x[CW*(X_REGS*bank+reg_idx)+:CW];
+          end
+          bank_rf[RG_SIG]   <= {{W{1'b0}}, take_sigma};
+          bank_rf[RG_ALPHA] <= {{W{1'b0}}, core_group_alpha[W*bank+:W]};
+        end
+
+        if (cmul_wb && cmul_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
+          bank_rf[cmul_out_dst[RF_ADDR_W-1:0]] <= cmul_y;
+        end
+        if (cadd_wb && cadd_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
+          bank_rf[cadd_out_dst[RF_ADDR_W-1:0]] <= cadd_wb_data;
+        end
+        if (rsq_wb && rsq_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
+          bank_rf[rsq_out_dst[RF_ADDR_W-1:0]] <= {{W{1'b0}}, rsq_y};
+        end
+        if (log_wb && log_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin
+          bank_rf[log_out_dst[RF_ADDR_W-1:0]] <= {{W{1'b0}}, log_y};
+        end
+
+        if (bank == 0 && core_clear) begin
+          bank_rf[RG_WSR] <= {CW{1'b0}};
+          bank_rf[RG_THR] <= {{W{1'b0}}, core_thr};
+        end
+        if (bank == 0 && core_fin) begin
+          bank_rf[RG_WSRB] <= {{W{1'b0}}, core_wsrb};
+        end
+        if (bank == 0 && core_save) begin
+          bank_rf[RG_WSRP] <= bank_rf[RG_WSR];
+        end
+      end
+
+      assign bank_read_a[CW*bank+:CW] = bank_rf[ins_sa];
+      assign bank_read_b[CW*bank+:CW] = bank_rf[ins_sb];
+      assign bank_sigma[CW*bank+:CW]  = bank_rf[RG_SIG];
+
+      if (bank == 0) begin : g_shared
+        assign core_wsr = bank_rf[RG_WSR][W-1:0];
+        assign core_thr_set = (bank_rf[RG_THR][W-2:UST_WIDE_FRAC_W] != {UST_EXP_W{1'b0}});
+        assign core_guard = bank_rf[RG_GUARDV][W-1:0];
+        assign core_diff = bank_rf[RG_DIFF][W-1:0];
+        assign core_thv = bank_rf[RG_THV][W-1:0];
+      end
+    end
+  endgenerate
+
+endmodule
