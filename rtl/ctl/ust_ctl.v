@@ -43,6 +43,8 @@ module ust_ctl (
     ctl_dma_addr,
     ctl_dma_buf,
     ctl_dma_record,
+    ctl_dma_rows,
+    ctl_dma_cols,
     dma_done,
     dma_err,
     dma_desc_valid,
@@ -141,6 +143,8 @@ module ust_ctl (
   output [ADDR_W-1:0] ctl_dma_addr;
   output ctl_dma_buf;
   output [REC_W-1:0] ctl_dma_record;
+  output [UST_DIM_W-1:0] ctl_dma_rows;
+  output [UST_DIM_W-1:0] ctl_dma_cols;
   input dma_done;
   input dma_err;
   input dma_desc_valid;
@@ -181,6 +185,11 @@ module ust_ctl (
   wire [COMP_W-1:0] seq_comp_data;
   wire seq_busy;
   wire seq_check_start;
+  wire seq_promote;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire seq_fetch_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [Q_ADDR_W-1:0] q_head;
   wire [FIFO_PTR_W:0] q_level;
   wire q_full;
@@ -197,6 +206,8 @@ module ust_ctl (
   wire [TAG_W-1:0] desc_tag;
   wire desc_warm;
   wire [ADDR_W-1:0] desc_h_addr;
+  wire [UST_DIM_W-1:0] desc_load_m;
+  wire [UST_DIM_W-1:0] desc_load_n;
   wire [ADDR_W-1:0] desc_vin_addr;
   wire [ADDR_W-1:0] desc_vout_addr;
   wire [ADDR_W-1:0] desc_rec_addr;
@@ -280,11 +291,14 @@ module ust_ctl (
       .dma_desc_word(dma_desc_word),
       .dma_desc_data(dma_desc_data),
       .seq_check_start(seq_check_start),
+      .seq_promote(seq_promote),
       .desc_check_done(desc_check_done),
       .desc_reason(desc_reason),
       .desc_tag(desc_tag),
       .desc_warm(desc_warm),
       .desc_h_addr(desc_h_addr),
+      .desc_load_m(desc_load_m),
+      .desc_load_n(desc_load_n),
       .desc_vin_addr(desc_vin_addr),
       .desc_vout_addr(desc_vout_addr),
       .desc_rec_addr(desc_rec_addr),
@@ -320,11 +334,15 @@ module ust_ctl (
       .seq_comp_data(seq_comp_data),
       .seq_busy(seq_busy),
       .seq_check_start(seq_check_start),
+      .seq_promote(seq_promote),
+      .seq_fetch_busy(seq_fetch_busy),
       .desc_check_done(desc_check_done),
       .desc_reason(desc_reason),
       .desc_tag(desc_tag),
       .desc_warm(desc_warm),
       .desc_h_addr(desc_h_addr),
+      .desc_load_m(desc_load_m),
+      .desc_load_n(desc_load_n),
       .desc_vin_addr(desc_vin_addr),
       .desc_vout_addr(desc_vout_addr),
       .desc_rec_addr(desc_rec_addr),
@@ -337,6 +355,10 @@ module ust_ctl (
       .ctl_dma_addr(ctl_dma_addr),
       .ctl_dma_buf(ctl_dma_buf),
       .ctl_dma_record(ctl_dma_record),
+      .ctl_dma_rows(ctl_dma_rows),
+      .ctl_dma_cols(ctl_dma_cols),
+      .ctl_job_m(ctl_job_m),
+      .ctl_job_l(ctl_job_l),
       .dma_done(dma_done),
       .dma_err(dma_err),
       .ctl_mem_vexp_clear(ctl_mem_vexp_clear),

@@ -5,11 +5,14 @@ module ust_ctl_desc (
     dma_desc_word,
     dma_desc_data,
     seq_check_start,
+    seq_promote,
     desc_check_done,
     desc_reason,
     desc_tag,
     desc_warm,
     desc_h_addr,
+    desc_load_m,
+    desc_load_n,
     desc_vin_addr,
     desc_vout_addr,
     desc_rec_addr,
@@ -81,11 +84,14 @@ module ust_ctl_desc (
   input [WORD_W-1:0] dma_desc_word;
   input [UST_WIDE_W-1:0] dma_desc_data;
   input seq_check_start;
+  input seq_promote;
   output desc_check_done;
   output [REASON_W-1:0] desc_reason;
   output [TAG_W-1:0] desc_tag;
   output desc_warm;
   output [ADDR_W-1:0] desc_h_addr;
+  output [UST_DIM_W-1:0] desc_load_m;
+  output [UST_DIM_W-1:0] desc_load_n;
   output [ADDR_W-1:0] desc_vin_addr;
   output [ADDR_W-1:0] desc_vout_addr;
   output [ADDR_W-1:0] desc_rec_addr;
@@ -320,32 +326,103 @@ module ust_ctl_desc (
     end
   end
 
+  // job context, taken over from the checked descriptor when the job starts
+  reg [FIELD_M_W-1:0] ctx_m;
+  reg [FIELD_K_W-1:0] ctx_k;
+  reg [UST_DIM_W-1:0] ctx_l;
+  reg [UST_DIM_W-1:0] ctx_n;
+  reg [CNT_W-1:0] ctx_iters;
+  reg [CNT_W-1:0] ctx_rounds;
+  reg ctx_warm;
+  reg [NRX_W*UST_K_MAX-1:0] ctx_nrx;
+  reg [NSTR_W*UST_K_MAX-1:0] ctx_nstr;
+  reg [UST_DIM_W*UST_K_MAX-1:0] ctx_row0;
+  reg [UST_DIM_W*UST_K_MAX-1:0] ctx_layer0;
+  reg [UST_USER_W*UST_L_MAX-1:0] ctx_layer_user;
+  reg [UST_USER_W*UST_N_MAX-1:0] ctx_row_user;
+  reg [TAG_W-1:0] ctx_tag;
+  reg [UST_WIDE_W-1:0] ctx_p;
+  reg [UST_WIDE_W-1:0] ctx_thr;
+  reg [ADDR_W-1:0] ctx_vin_addr;
+  reg [ADDR_W-1:0] ctx_vout_addr;
+  reg [ADDR_W-1:0] ctx_rec_addr;
+  reg [UST_WIDE_W*UST_K_MAX-1:0] ctx_alpha;
+  reg [UST_WIDE_W*UST_K_MAX-1:0] ctx_sigma2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_m <= {FIELD_M_W{1'b0}};
+      ctx_k <= {FIELD_K_W{1'b0}};
+      ctx_l <= {UST_DIM_W{1'b0}};
+      ctx_n <= {UST_DIM_W{1'b0}};
+      ctx_iters <= {CNT_W{1'b0}};
+      ctx_rounds <= {CNT_W{1'b0}};
+      ctx_warm <= 1'b0;
+      ctx_nrx <= {(NRX_W * UST_K_MAX) {1'b0}};
+      ctx_nstr <= {(NSTR_W * UST_K_MAX) {1'b0}};
+      ctx_row0 <= {(UST_DIM_W * UST_K_MAX) {1'b0}};
+      ctx_layer0 <= {(UST_DIM_W * UST_K_MAX) {1'b0}};
+      ctx_layer_user <= {(UST_USER_W * UST_L_MAX) {1'b0}};
+      ctx_row_user <= {(UST_USER_W * UST_N_MAX) {1'b0}};
+    end else if (seq_promote) begin
+      ctx_m <= job_m;
+      ctx_k <= job_k;
+      ctx_l <= layer_acc;
+      ctx_n <= row_acc;
+      ctx_iters <= job_iters;
+      ctx_rounds <= job_rounds;
+      ctx_warm <= job_warm;
+      ctx_nrx <= user_nrx;
+      ctx_nstr <= user_nstr;
+      ctx_row0 <= user_row0;
+      ctx_layer0 <= user_layer0;
+      ctx_layer_user <= layer_user;
+      ctx_row_user <= row_user;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_promote) begin
+      ctx_tag <= job_tag;
+      ctx_p <= job_p;
+      ctx_thr <= job_thr;
+      ctx_vin_addr <= vin_addr;
+      ctx_vout_addr <= vout_addr;
+      ctx_rec_addr <= rec_addr;
+      ctx_alpha <= user_alpha;
+      ctx_sigma2 <= user_sigma2;
+    end
+  end
+
   assign desc_check_done = check_done_q;
   assign desc_reason = reason_q;
-  assign desc_tag = job_tag;
-  assign desc_warm = job_warm;
   assign desc_h_addr = h_addr;
-  assign desc_vin_addr = vin_addr;
-  assign desc_vout_addr = vout_addr;
-  assign desc_rec_addr = rec_addr;
-  assign desc_rec_aligned = ~rule_rec_addr;
-  assign desc_thr_set = |job_thr[EXP_LSB+:UST_EXP_W];
+  assign desc_load_m = job_m;
+  assign desc_load_n = row_acc;
 
-  assign ctl_job_m = job_m;
-  assign ctl_job_k = {{(UST_DIM_W - FIELD_K_W) {1'b0}}, job_k};
-  assign ctl_job_l = layer_acc;
-  assign ctl_job_n = row_acc;
-  assign ctl_job_p = job_p;
-  assign ctl_job_thr = job_thr;
-  assign ctl_job_iters = job_iters;
-  assign ctl_job_rounds = job_rounds;
-  assign ctl_user_nrx = user_nrx;
-  assign ctl_user_nstr = user_nstr;
-  assign ctl_user_row0 = user_row0;
-  assign ctl_user_layer0 = user_layer0;
-  assign ctl_user_alpha = user_alpha;
-  assign ctl_user_sigma2 = user_sigma2;
-  assign ctl_layer_user = layer_user;
-  assign ctl_row_user = row_user;
+  assign desc_tag = ctx_tag;
+  assign desc_warm = ctx_warm;
+  assign desc_vin_addr = ctx_vin_addr;
+  assign desc_vout_addr = ctx_vout_addr;
+  assign desc_rec_addr = ctx_rec_addr;
+  assign desc_rec_aligned = ~|ctx_rec_addr[ALIGN_W-1:0];
+  assign desc_thr_set = |ctx_thr[EXP_LSB+:UST_EXP_W];
+
+  assign ctl_job_m = ctx_m;
+  assign ctl_job_k = {{(UST_DIM_W - FIELD_K_W) {1'b0}}, ctx_k};
+  assign ctl_job_l = ctx_l;
+  assign ctl_job_n = ctx_n;
+  assign ctl_job_p = ctx_p;
+  assign ctl_job_thr = ctx_thr;
+  assign ctl_job_iters = ctx_iters;
+  assign ctl_job_rounds = ctx_rounds;
+  assign ctl_user_nrx = ctx_nrx;
+  assign ctl_user_nstr = ctx_nstr;
+  assign ctl_user_row0 = ctx_row0;
+  assign ctl_user_layer0 = ctx_layer0;
+  assign ctl_user_alpha = ctx_alpha;
+  assign ctl_user_sigma2 = ctx_sigma2;
+  assign ctl_layer_user = ctx_layer_user;
+  assign ctl_row_user = ctx_row_user;
 
 endmodule

@@ -10,11 +10,15 @@ module ust_ctl_seq (
     seq_comp_data,
     seq_busy,
     seq_check_start,
+    seq_promote,
+    seq_fetch_busy,
     desc_check_done,
     desc_reason,
     desc_tag,
     desc_warm,
     desc_h_addr,
+    desc_load_m,
+    desc_load_n,
     desc_vin_addr,
     desc_vout_addr,
     desc_rec_addr,
@@ -27,6 +31,10 @@ module ust_ctl_seq (
     ctl_dma_addr,
     ctl_dma_buf,
     ctl_dma_record,
+    ctl_dma_rows,
+    ctl_dma_cols,
+    ctl_job_m,
+    ctl_job_l,
     dma_done,
     dma_err,
     ctl_mem_vexp_clear,
@@ -76,31 +84,40 @@ module ust_ctl_seq (
 
   localparam STATE_W = 5;
   localparam [STATE_W-1:0] ST_IDLE = 5'd0;
-  localparam [STATE_W-1:0] ST_DESC = 5'd1;
-  localparam [STATE_W-1:0] ST_CHECK = 5'd2;
-  localparam [STATE_W-1:0] ST_LOAD_H = 5'd3;
-  localparam [STATE_W-1:0] ST_LOAD_V_CLR = 5'd4;
-  localparam [STATE_W-1:0] ST_LOAD_V = 5'd5;
-  localparam [STATE_W-1:0] ST_MF_CLR = 5'd6;
-  localparam [STATE_W-1:0] ST_MF = 5'd7;
-  localparam [STATE_W-1:0] ST_MEAS_CLR = 5'd8;
-  localparam [STATE_W-1:0] ST_MEAS = 5'd9;
-  localparam [STATE_W-1:0] ST_SCHK = 5'd10;
-  localparam [STATE_W-1:0] ST_SCL_CLR = 5'd11;
-  localparam [STATE_W-1:0] ST_SCL = 5'd12;
-  localparam [STATE_W-1:0] ST_HV = 5'd13;
-  localparam [STATE_W-1:0] ST_G = 5'd14;
-  localparam [STATE_W-1:0] ST_GRAM = 5'd15;
-  localparam [STATE_W-1:0] ST_SRCH = 5'd16;
-  localparam [STATE_W-1:0] ST_VX_CLR = 5'd17;
-  localparam [STATE_W-1:0] ST_VX = 5'd18;
-  localparam [STATE_W-1:0] ST_STORE = 5'd19;
+  localparam [STATE_W-1:0] ST_BEGIN = 5'd1;
+  localparam [STATE_W-1:0] ST_LOAD_V_REQ = 5'd2;
+  localparam [STATE_W-1:0] ST_LOAD_V = 5'd3;
+  localparam [STATE_W-1:0] ST_MF_CLR = 5'd4;
+  localparam [STATE_W-1:0] ST_MF = 5'd5;
+  localparam [STATE_W-1:0] ST_MEAS_CLR = 5'd6;
+  localparam [STATE_W-1:0] ST_MEAS = 5'd7;
+  localparam [STATE_W-1:0] ST_SCHK = 5'd8;
+  localparam [STATE_W-1:0] ST_SCL_CLR = 5'd9;
+  localparam [STATE_W-1:0] ST_SCL = 5'd10;
+  localparam [STATE_W-1:0] ST_HV = 5'd11;
+  localparam [STATE_W-1:0] ST_G = 5'd12;
+  localparam [STATE_W-1:0] ST_GRAM = 5'd13;
+  localparam [STATE_W-1:0] ST_SRCH = 5'd14;
+  localparam [STATE_W-1:0] ST_VX_CLR = 5'd15;
+  localparam [STATE_W-1:0] ST_VX = 5'd16;
+  localparam [STATE_W-1:0] ST_STORE_REQ = 5'd17;
+  localparam [STATE_W-1:0] ST_STORE = 5'd18;
+  localparam [STATE_W-1:0] ST_REC_REQ = 5'd19;
   localparam [STATE_W-1:0] ST_REC = 5'd20;
   localparam [STATE_W-1:0] ST_RETIRE = 5'd21;
 
-  // every job loads and computes on H buffer 0
-  localparam H_BUF_COMPUTE = 1'b0;
+  // descriptor fetch and H load of the job ahead
+  localparam FSTATE_W = 3;
+  localparam [FSTATE_W-1:0] F_IDLE = 3'd0;
+  localparam [FSTATE_W-1:0] F_DESC = 3'd1;
+  localparam [FSTATE_W-1:0] F_CHECK = 3'd2;
+  localparam [FSTATE_W-1:0] F_LOAD_REQ = 3'd3;
+  localparam [FSTATE_W-1:0] F_LOAD = 3'd4;
+  localparam [FSTATE_W-1:0] F_HOLD = 3'd5;
+
   localparam V_BUF_START = 1'b0;
+
+  // LOAD_H takes M and N from the low record word, not from the job context
 
   input clk;
   input rst_n;
@@ -113,11 +130,15 @@ module ust_ctl_seq (
   output [COMP_W-1:0] seq_comp_data;
   output seq_busy;
   output seq_check_start;
+  output seq_promote;
+  output seq_fetch_busy;
   input desc_check_done;
   input [REASON_W-1:0] desc_reason;
   input [TAG_W-1:0] desc_tag;
   input desc_warm;
   input [ADDR_W-1:0] desc_h_addr;
+  input [UST_DIM_W-1:0] desc_load_m;
+  input [UST_DIM_W-1:0] desc_load_n;
   input [ADDR_W-1:0] desc_vin_addr;
   input [ADDR_W-1:0] desc_vout_addr;
   input [ADDR_W-1:0] desc_rec_addr;
@@ -130,6 +151,10 @@ module ust_ctl_seq (
   output [ADDR_W-1:0] ctl_dma_addr;
   output ctl_dma_buf;
   output [REC_W-1:0] ctl_dma_record;
+  output [UST_DIM_W-1:0] ctl_dma_rows;
+  output [UST_DIM_W-1:0] ctl_dma_cols;
+  input [UST_DIM_W-1:0] ctl_job_m;
+  input [UST_DIM_W-1:0] ctl_job_l;
   input dma_done;
   input dma_err;
   output ctl_mem_vexp_clear;
@@ -159,12 +184,15 @@ module ust_ctl_seq (
   input [UST_WIDE_W-1:0] pwr_scale;
 
   reg [STATE_W-1:0] state;
+  reg [FSTATE_W-1:0] fstate;
 
   // command registers
   reg dma_start_q;
   reg [2:0] dma_cmd_q;
   reg [ADDR_W-1:0] dma_addr_q;
   reg dma_buf_q;
+  reg [UST_DIM_W-1:0] load_m_q;
+  reg [UST_DIM_W-1:0] load_n_q;
   reg vexp_clear_q;
   reg vexp_buf_q;
   reg mac_start_q;
@@ -177,11 +205,22 @@ module ust_ctl_seq (
   reg pwr_scale_start_q;
   reg pwr_scale_force_q;
 
+  // dma ownership
+  reg dma_busy;
+  reg dma_fetch_owned;
+
+  // job ahead
+  reg [3:0] ahead_code;
+  reg [REASON_W-1:0] ahead_reason;
+  reg ahead_hbuf;
+  reg run_hbuf;
+
   // job state
   reg in_start;
   reg [UST_ITER_W-1:0] iter;
   reg cur_buf;
   reg work_buf;
+  reg store_buf;
   reg start_cur;
   reg start_prev;
   reg emit_start;
@@ -207,9 +246,22 @@ module ust_ctl_seq (
   reg [UST_WIDE_W-1:0] emit_mu;
   reg [UST_WIDE_W-1:0] wsr[0:WSR_SLOTS-1];
 
+  // arbitration, the running job first and one command at a time
+  wire dma_free = ~dma_busy | dma_done;
+  wire run_req = (state == ST_LOAD_V_REQ) | (state == ST_STORE_REQ) | (state == ST_REC_REQ);
+  wire fetch_desc_req = (fstate == F_IDLE) & reg_enable & ~q_empty;
+  wire fetch_req = fetch_desc_req | (fstate == F_LOAD_REQ);
+  wire run_grant = run_req & dma_free;
+  // A job that has just started asks for the DMA next cycle, so the fetch waits for it. The fetch
+  // also waits out the cycle of dma_done, which keeps the queue pop off the DMA's done path.
+  wire fetch_grant = fetch_req & ~dma_busy & ~run_req & (state != ST_BEGIN);
+  wire run_done = dma_done & ~dma_fetch_owned;
+  wire fetch_done = dma_done & dma_fetch_owned;
+  wire fetch_hbuf = ~run_hbuf;
+
   // events
-  wire job_begin = (state == ST_IDLE) & reg_enable & ~q_empty;
-  wire desc_ok = (state == ST_DESC) & dma_done & ~dma_err;
+  wire promote = (fstate == F_HOLD) & (state == ST_IDLE);
+  wire desc_ok = (fstate == F_DESC) & fetch_done & ~dma_err;
   wire hv_eval = (state == ST_HV) & mac_seen & user_seen;
   wire iter_first = (iter == {{(UST_ITER_W - 1) {1'b0}}, 1'b1});
   wire iter_last = (iter == ctl_job_iters);
@@ -223,12 +275,126 @@ module ust_ctl_seq (
   wire [WSR_IDX_W-1:0] wsr_slot = iter[WSR_IDX_W-1:0] - 1'b1;
   wire retire = (state == ST_RETIRE) & ~comp_full;
 
+  // fetch of the job ahead
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
+      fstate <= F_IDLE;
+      ahead_code <= UST_ST_OK;
+      ahead_reason <= {REASON_W{1'b0}};
+      ahead_hbuf <= 1'b0;
+      run_hbuf <= 1'b0;
+    end else begin
+      case (fstate)
+        F_IDLE: begin
+          if (fetch_grant) begin
+            ahead_code <= UST_ST_OK;
+            ahead_reason <= {REASON_W{1'b0}};
+            ahead_hbuf <= fetch_hbuf;
+            fstate <= F_DESC;
+          end
+        end
+
+        F_DESC: begin
+          if (fetch_done) begin
+            if (dma_err) begin
+              ahead_code <= UST_ST_DESC_ERROR;
+              fstate <= F_HOLD;
+            end else begin
+              fstate <= F_CHECK;
+            end
+          end
+        end
+
+        F_CHECK: begin
+          if (desc_check_done) begin
+            if (desc_reason != {REASON_W{1'b0}}) begin
+              ahead_code <= UST_ST_REJECTED;
+              ahead_reason <= desc_reason;
+              fstate <= F_HOLD;
+            end else begin
+              fstate <= F_LOAD_REQ;
+            end
+          end
+        end
+
+        F_LOAD_REQ: begin
+          if (fetch_grant) fstate <= F_LOAD;
+        end
+
+        F_LOAD: begin
+          if (fetch_done) begin
+            if (dma_err) ahead_code <= UST_ST_READ_ERROR;
+            fstate <= F_HOLD;
+          end
+        end
+
+        F_HOLD: begin
+          if (promote) begin
+            if (ahead_code == UST_ST_OK) run_hbuf <= ahead_hbuf;
+            fstate <= F_IDLE;
+          end
+        end
+
+        default: fstate <= F_IDLE;
+      endcase
+    end
+  end
+
+  // command issue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       dma_start_q <= 1'b0;
       dma_cmd_q <= UST_DCMD_DESC;
       dma_buf_q <= 1'b0;
+      dma_busy <= 1'b0;
+      dma_fetch_owned <= 1'b0;
+    end else begin
+      dma_start_q <= run_grant | fetch_grant;
+      if (run_grant | fetch_grant) dma_busy <= 1'b1;
+      else if (dma_done) dma_busy <= 1'b0;
+      if (run_grant) begin
+        dma_fetch_owned <= 1'b0;
+        case (state)
+          ST_LOAD_V_REQ: begin
+            dma_cmd_q <= UST_DCMD_LOAD_V;
+            dma_buf_q <= V_BUF_START;
+          end
+          ST_STORE_REQ: begin
+            dma_cmd_q <= UST_DCMD_STORE_V;
+            dma_buf_q <= store_buf;
+          end
+          default: dma_cmd_q <= UST_DCMD_RECORD;
+        endcase
+      end else if (fetch_grant) begin
+        dma_fetch_owned <= 1'b1;
+        if (fstate == F_IDLE) begin
+          dma_cmd_q <= UST_DCMD_DESC;
+        end else begin
+          dma_cmd_q <= UST_DCMD_LOAD_H;
+          dma_buf_q <= fetch_hbuf;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (run_grant) begin
+      case (state)
+        ST_LOAD_V_REQ: dma_addr_q <= desc_vin_addr;
+        ST_STORE_REQ: dma_addr_q <= desc_vout_addr;
+        default: dma_addr_q <= desc_rec_addr;
+      endcase
+    end else if (fetch_grant) begin
+      dma_addr_q <= (fstate == F_IDLE) ? {q_head, {ALIGN_W{1'b0}}} : desc_h_addr;
+      load_m_q   <= desc_load_m;
+      load_n_q   <= desc_load_n;
+    end
+  end
+
+  // running job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
       vexp_clear_q <= 1'b0;
       vexp_buf_q <= 1'b0;
       mac_start_q <= 1'b0;
@@ -243,6 +409,7 @@ module ust_ctl_seq (
       iter <= {UST_ITER_W{1'b0}};
       cur_buf <= 1'b0;
       work_buf <= 1'b0;
+      store_buf <= 1'b0;
       start_cur <= 1'b0;
       start_prev <= 1'b0;
       emit_start <= 1'b0;
@@ -260,7 +427,6 @@ module ust_ctl_seq (
       flag_mu0_infeasible <= 1'b0;
       flag_search_fail <= 1'b0;
     end else begin
-      dma_start_q <= 1'b0;
       vexp_clear_q <= 1'b0;
       mac_start_q <= 1'b0;
       user_start_q <= 1'b0;
@@ -277,11 +443,9 @@ module ust_ctl_seq (
 
       case (state)
         ST_IDLE: begin
-          if (job_begin) begin
-            dma_start_q <= 1'b1;
-            dma_cmd_q <= UST_DCMD_DESC;
-            job_code <= UST_ST_OK;
-            job_reason <= {REASON_W{1'b0}};
+          if (promote) begin
+            job_code <= ahead_code;
+            job_reason <= ahead_reason;
             write_err <= 1'b0;
             wsr_count <= 4'd0;
             flag_numeric <= 1'b0;
@@ -291,74 +455,34 @@ module ust_ctl_seq (
             flag_search_fail <= 1'b0;
             emit_start <= 1'b0;
             in_start <= 1'b1;
-            state <= ST_DESC;
+            state <= ST_BEGIN;
           end
         end
 
-        // descriptor and validation
-        ST_DESC: begin
-          if (dma_done) begin
-            if (dma_err) begin
-              job_code <= UST_ST_DESC_ERROR;
-              state <= ST_RETIRE;
-            end else begin
-              state <= ST_CHECK;
-            end
-          end
-        end
-
-        ST_CHECK: begin
-          if (desc_check_done) begin
-            if (desc_reason != {REASON_W{1'b0}}) begin
-              job_code   <= UST_ST_REJECTED;
-              job_reason <= desc_reason;
-              if (desc_rec_aligned) begin
-                dma_start_q <= 1'b1;
-                dma_cmd_q <= UST_DCMD_RECORD;
-                state <= ST_REC;
-              end else begin
-                state <= ST_RETIRE;
-              end
-            end else begin
-              dma_start_q <= 1'b1;
-              dma_cmd_q <= UST_DCMD_LOAD_H;
-              dma_buf_q <= H_BUF_COMPUTE;
-              state <= ST_LOAD_H;
-            end
-          end
-        end
-
-        // loads
-        ST_LOAD_H: begin
-          if (dma_done) begin
-            if (dma_err) begin
-              job_code <= UST_ST_READ_ERROR;
-              dma_start_q <= 1'b1;
-              dma_cmd_q <= UST_DCMD_RECORD;
-              state <= ST_REC;
-            end else begin
+        // the job context is valid from here on
+        ST_BEGIN: begin
+          case (job_code)
+            UST_ST_OK: begin
               vexp_clear_q <= 1'b1;
               vexp_buf_q <= V_BUF_START;
               work_buf <= V_BUF_START;
-              state <= desc_warm ? ST_LOAD_V_CLR : ST_MF_CLR;
+              state <= desc_warm ? ST_LOAD_V_REQ : ST_MF_CLR;
             end
-          end
+            UST_ST_REJECTED: state <= desc_rec_aligned ? ST_REC_REQ : ST_RETIRE;
+            UST_ST_READ_ERROR: state <= ST_REC_REQ;
+            default: state <= ST_RETIRE;
+          endcase
         end
 
-        ST_LOAD_V_CLR: begin
-          dma_start_q <= 1'b1;
-          dma_cmd_q <= UST_DCMD_LOAD_V;
-          dma_buf_q <= V_BUF_START;
-          state <= ST_LOAD_V;
+        ST_LOAD_V_REQ: begin
+          if (run_grant) state <= ST_LOAD_V;
         end
 
         ST_LOAD_V: begin
-          if (dma_done) begin
+          if (run_done) begin
             if (dma_err) begin
               job_code <= UST_ST_READ_ERROR;
-              dma_start_q <= 1'b1;
-              dma_cmd_q <= UST_DCMD_RECORD;
-              state <= ST_REC;
+              state <= ST_REC_REQ;
             end else begin
               vexp_clear_q <= 1'b1;
               vexp_buf_q <= V_BUF_START;
@@ -425,18 +549,14 @@ module ust_ctl_seq (
               flag_nonmono <= 1'b1;
               wsr_count <= iter - 1'b1;
               emit_start <= start_prev;
-              dma_start_q <= 1'b1;
-              dma_cmd_q <= UST_DCMD_STORE_V;
-              dma_buf_q <= ~cur_buf;
-              state <= ST_STORE;
+              store_buf <= ~cur_buf;
+              state <= ST_STORE_REQ;
             end else if (hv_conv) begin
               flag_converged <= 1'b1;
               wsr_count <= iter;
               emit_start <= start_cur;
-              dma_start_q <= 1'b1;
-              dma_cmd_q <= UST_DCMD_STORE_V;
-              dma_buf_q <= cur_buf;
-              state <= ST_STORE;
+              store_buf <= cur_buf;
+              state <= ST_STORE_REQ;
             end else begin
               wsr_count <= iter;
               mac_start_q <= 1'b1;
@@ -467,10 +587,8 @@ module ust_ctl_seq (
             if (pwr_search_fail) begin
               flag_search_fail <= 1'b1;
               emit_start <= start_cur;
-              dma_start_q <= 1'b1;
-              dma_cmd_q <= UST_DCMD_STORE_V;
-              dma_buf_q <= cur_buf;
-              state <= ST_STORE;
+              store_buf <= cur_buf;
+              state <= ST_STORE_REQ;
             end else begin
               vexp_clear_q <= 1'b1;
               vexp_buf_q <= ~cur_buf;
@@ -496,17 +614,23 @@ module ust_ctl_seq (
         end
 
         // write-back and retirement
+        ST_STORE_REQ: begin
+          if (run_grant) state <= ST_STORE;
+        end
+
         ST_STORE: begin
-          if (dma_done) begin
+          if (run_done) begin
             if (dma_err) write_err <= 1'b1;
-            dma_start_q <= 1'b1;
-            dma_cmd_q <= UST_DCMD_RECORD;
-            state <= ST_REC;
+            state <= ST_REC_REQ;
           end
         end
 
+        ST_REC_REQ: begin
+          if (run_grant) state <= ST_REC;
+        end
+
         ST_REC: begin
-          if (dma_done) begin
+          if (run_done) begin
             if (dma_err) write_err <= 1'b1;
             state <= ST_RETIRE;
           end
@@ -537,22 +661,19 @@ module ust_ctl_seq (
           state <= ST_HV;
         end else begin
           emit_start <= 1'b0;
-          dma_start_q <= 1'b1;
-          dma_cmd_q <= UST_DCMD_STORE_V;
-          dma_buf_q <= work_buf;
-          state <= ST_STORE;
+          store_buf <= work_buf;
+          state <= ST_STORE_REQ;
         end
       end
     end
   end
 
-  // job values and command payloads
+  // job values
   integer w;
   always @(posedge clk) begin
-    if (job_begin) begin
+    if (promote) begin
       for (w = 0; w < WSR_SLOTS; w = w + 1) wsr[w] <= UST_WIDE_ZERO;
       emit_mu <= UST_WIDE_ZERO;
-      dma_addr_q <= {q_head, {ALIGN_W{1'b0}}};
     end
     if (user_done) user_wsr_q <= user_wsr;
     if (hv_eval && !hv_guard) wsr[wsr_slot] <= user_wsr_q;
@@ -560,23 +681,13 @@ module ust_ctl_seq (
     if (hv_conv || srch_fail) emit_mu <= mu_cur;
     if (srch_done) mu_new <= pwr_mu;
 
-    if ((state == ST_CHECK) && desc_check_done)
-      dma_addr_q <= (desc_reason != {REASON_W{1'b0}}) ? desc_rec_addr : desc_h_addr;
-    if ((state == ST_LOAD_H) && dma_done) dma_addr_q <= dma_err ? desc_rec_addr : desc_vin_addr;
-    if ((state == ST_LOAD_V) && dma_done) dma_addr_q <= desc_rec_addr;
-    if (hv_guard || hv_conv || srch_fail) dma_addr_q <= desc_vout_addr;
-    if ((state == ST_STORE) && dma_done) dma_addr_q <= desc_rec_addr;
-
     if (state == ST_MEAS_CLR) mac_scale_q <= UST_WIDE_ONE;
     if (schk_done && pwr_scale_run) mac_scale_q <= pwr_scale;
 
     if (scale_end) begin
       mu_prev <= mu_cur;
       mu_cur  <= in_start ? UST_WIDE_ZERO : mu_new;
-      if (!in_start && iter_last) begin
-        emit_mu <= mu_new;
-        dma_addr_q <= desc_vout_addr;
-      end
+      if (!in_start && iter_last) emit_mu <= mu_new;
     end
   end
 
@@ -597,6 +708,12 @@ module ust_ctl_seq (
   };
   wire [TAG_W-1:0] comp_tag = (job_code == UST_ST_DESC_ERROR) ? {TAG_W{1'b0}} : desc_tag;
 
+  // matrix sizes of the command: H of the job being loaded, V of the running job
+  wire dma_load_h = dma_cmd_q == UST_DCMD_LOAD_H;
+  assign ctl_dma_rows = dma_load_h ? load_n_q : ctl_job_l;
+  assign ctl_dma_cols = dma_load_h ? load_m_q : ctl_job_m;
+  wire [31:0] record_word0 = status_word;
+
   assign ctl_dma_record = {
     128'd0,
     wsr[7],
@@ -612,14 +729,16 @@ module ust_ctl_seq (
     emit_start ? UST_WIDE_ZERO : emit_mu,
     16'd0,
     desc_tag,
-    status_word
+    record_word0
   };
 
-  assign seq_q_pop = job_begin;
+  assign seq_q_pop = fetch_grant & (fstate == F_IDLE);
   assign seq_comp_push = retire;
   assign seq_comp_data = {comp_tag, status_word[STW_W-1:0]};
-  assign seq_busy = (state != ST_IDLE);
+  assign seq_busy = (state != ST_IDLE) | (fstate != F_IDLE);
   assign seq_check_start = desc_ok;
+  assign seq_promote = promote;
+  assign seq_fetch_busy = (fstate != F_IDLE);
 
   assign ctl_dma_start = dma_start_q;
   assign ctl_dma_cmd = dma_cmd_q;
@@ -629,7 +748,7 @@ module ust_ctl_seq (
   assign ctl_mem_vexp_buf = vexp_buf_q;
   assign ctl_mac_start = mac_start_q;
   assign ctl_mac_op = mac_op_q;
-  assign ctl_mac_hbuf = H_BUF_COMPUTE;
+  assign ctl_mac_hbuf = run_hbuf;
   assign ctl_mac_vbuf = mac_vbuf_q;
   assign ctl_mac_scale = mac_scale_q;
   assign ctl_user_start = user_start_q;
@@ -638,12 +757,11 @@ module ust_ctl_seq (
   assign ctl_pwr_scale_start = pwr_scale_start_q;
   assign ctl_pwr_scale_force = pwr_scale_force_q;
 
-  // phase of the state
+  // phase of the running job, or of the fetch while no job runs
   reg [3:0] phase;
   always @(*) begin
     case (state)
-      ST_DESC, ST_CHECK: phase = UST_PH_DESC;
-      ST_LOAD_H, ST_LOAD_V_CLR, ST_LOAD_V: phase = UST_PH_LOAD;
+      ST_LOAD_V_REQ, ST_LOAD_V: phase = UST_PH_LOAD;
       ST_MF_CLR, ST_MF, ST_MEAS_CLR, ST_MEAS: phase = UST_PH_START;
       ST_SCHK, ST_SCL_CLR, ST_SCL: phase = in_start ? UST_PH_START : UST_PH_SCALE;
       ST_HV: phase = UST_PH_HV;
@@ -651,9 +769,15 @@ module ust_ctl_seq (
       ST_GRAM: phase = UST_PH_GRAM;
       ST_SRCH: phase = UST_PH_SEARCH;
       ST_VX_CLR, ST_VX: phase = UST_PH_VX;
-      ST_STORE: phase = UST_PH_STORE;
-      ST_REC: phase = UST_PH_RECORD;
-      default: phase = UST_PH_IDLE;
+      ST_STORE_REQ, ST_STORE: phase = UST_PH_STORE;
+      ST_REC_REQ, ST_REC: phase = UST_PH_RECORD;
+      default: begin
+        case (fstate)
+          F_DESC, F_CHECK: phase = UST_PH_DESC;
+          F_LOAD_REQ, F_LOAD: phase = UST_PH_LOAD;
+          default: phase = UST_PH_IDLE;
+        endcase
+      end
     endcase
   end
   assign ctl_phase = phase;

@@ -6,9 +6,8 @@ module ust_dma (
     ctl_dma_addr,
     ctl_dma_buf,
     ctl_dma_record,
-    ctl_job_m,
-    ctl_job_n,
-    ctl_job_l,
+    ctl_dma_rows,
+    ctl_dma_cols,
     dma_done,
     dma_err,
     dma_desc_valid,
@@ -81,6 +80,8 @@ module ust_dma (
   localparam ELEMS_W = 2 * UST_DIM_W;
   localparam REC_W = UST_REC_WORDS * 32;
   localparam VEXP_W = UST_L_MAX * UST_EXP_W;
+
+  // a LOAD_H carries M and N in the low record word, so it can run for the job ahead
 
   // beat geometry
   localparam BEAT_BYTES = UST_AXI_DW / 8;
@@ -156,9 +157,8 @@ module ust_dma (
   /* verilator lint_on UNUSEDSIGNAL */
   input ctl_dma_buf;
   input [REC_W-1:0] ctl_dma_record;
-  input [UST_DIM_W-1:0] ctl_job_m;
-  input [UST_DIM_W-1:0] ctl_job_n;
-  input [UST_DIM_W-1:0] ctl_job_l;
+  input [UST_DIM_W-1:0] ctl_dma_rows;
+  input [UST_DIM_W-1:0] ctl_dma_cols;
   output reg dma_done;
   output reg dma_err;
   output reg dma_desc_valid;
@@ -253,13 +253,9 @@ module ust_dma (
         dma_start_rows = UST_DESC_WORDS;
         dma_start_cols = 1;
       end
-      UST_DCMD_LOAD_H: begin
-        dma_start_rows = ctl_job_n;
-        dma_start_cols = ctl_job_m;
-      end
       default: begin
-        dma_start_rows = ctl_job_l;
-        dma_start_cols = ctl_job_m;
+        dma_start_rows = ctl_dma_rows;
+        dma_start_cols = ctl_dma_cols;
       end
     endcase
   end

@@ -164,6 +164,8 @@ module ust_top (
   wire [AXI_ADDR_W-1:0] ctl_dma_addr;
   wire ctl_dma_buf;
   wire [REC_W-1:0] ctl_dma_record;
+  wire [UST_DIM_W-1:0] ctl_dma_rows;
+  wire [UST_DIM_W-1:0] ctl_dma_cols;
   wire dma_done;
   wire dma_err;
   wire dma_desc_valid;
@@ -337,6 +339,8 @@ module ust_top (
       .ctl_dma_addr(ctl_dma_addr),
       .ctl_dma_buf(ctl_dma_buf),
       .ctl_dma_record(ctl_dma_record),
+      .ctl_dma_rows(ctl_dma_rows),
+      .ctl_dma_cols(ctl_dma_cols),
       .dma_done(dma_done),
       .dma_err(dma_err),
       .dma_desc_valid(dma_desc_valid),
@@ -377,9 +381,8 @@ module ust_top (
       .ctl_dma_addr(ctl_dma_addr),
       .ctl_dma_buf(ctl_dma_buf),
       .ctl_dma_record(ctl_dma_record),
-      .ctl_job_m(ctl_job_m),
-      .ctl_job_n(ctl_job_n),
-      .ctl_job_l(ctl_job_l),
+      .ctl_dma_rows(ctl_dma_rows),
+      .ctl_dma_cols(ctl_dma_cols),
       .dma_done(dma_done),
       .dma_err(dma_err),
       .dma_desc_valid(dma_desc_valid),

@@ -50,7 +50,11 @@ module ust_ctl_checker (
     comp_level,
     comp_full,
     comp_empty,
-    seq_busy
+    seq_busy,
+    seq_promote,
+    seq_fetch_busy,
+    ctl_mac_hbuf,
+    ctl_dma_buf
 );
   `include "ust_build.vh"
   `include "ust_fmt.vh"
@@ -109,6 +113,10 @@ module ust_ctl_checker (
   input comp_full;
   input comp_empty;
   input seq_busy;
+  input seq_promote;
+  input seq_fetch_busy;
+  input ctl_mac_hbuf;
+  input ctl_dma_buf;
 
   // verilog_format: off
   // register port held closed in reset
@@ -191,7 +199,9 @@ module ust_ctl_checker (
   logic pwr_open;
   logic scale_open;
   logic record_open;
+  logic run_dma_open;
   logic context_live;
+  logic [1:0] jobs_taken;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_open <= 1'b0;
@@ -200,7 +210,9 @@ module ust_ctl_checker (
       pwr_open <= 1'b0;
       scale_open <= 1'b0;
       record_open <= 1'b0;
+      run_dma_open <= 1'b0;
       context_live <= 1'b0;
+      jobs_taken <= 2'd0;
     end else begin
       if (ctl_dma_start) dma_open <= 1'b1;
       else if (dma_done) dma_open <= 1'b0;
@@ -214,8 +226,12 @@ module ust_ctl_checker (
       else if (pwr_scale_done) scale_open <= 1'b0;
       if (ctl_dma_start && ctl_dma_cmd == UST_DCMD_RECORD) record_open <= 1'b1;
       else if (dma_done) record_open <= 1'b0;
-      if (ctl_dma_start && ctl_dma_cmd != UST_DCMD_DESC) context_live <= 1'b1;
+      if (ctl_dma_start && ctl_dma_cmd != UST_DCMD_DESC && ctl_dma_cmd != UST_DCMD_LOAD_H)
+        run_dma_open <= 1'b1;
+      else if (dma_done) run_dma_open <= 1'b0;
+      if (seq_promote) context_live <= 1'b1;
       else if (seq_comp_push) context_live <= 1'b0;
+      jobs_taken <= jobs_taken + seq_q_pop - seq_comp_push;
     end
   end
   a_dma_single :
@@ -243,23 +259,35 @@ module ust_ctl_checker (
   // a tracker clear never lands under a running op
   a_vexp_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_mem_vexp_clear |-> !mac_open
-      && !dma_open);
+      && !run_dma_open);
 
   // completion only after the last write response
   a_comp_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_comp_push |-> !dma_open && !record_open
+  assert property (@(posedge clk) disable iff (!rst_n) seq_comp_push |-> !run_dma_open && !record_open
       && !mac_open && !user_open && !pwr_open && !scale_open);
   a_comp_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) seq_comp_push |-> seq_busy);
   a_pop_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_q_pop |-> !seq_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_q_pop |-> !seq_fetch_busy);
+
+  // one job ahead at most, and its H goes to the buffer the running job does not read
+  a_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_taken <= 2'd2);
+  a_promote_free :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_promote |-> !context_live);
+  a_load_h_idle_buf :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_dma_start && ctl_dma_cmd ==
+      UST_DCMD_LOAD_H && context_live |-> ctl_dma_buf != ctl_mac_hbuf);
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_dma_start && ctl_dma_cmd ==
+      UST_DCMD_LOAD_H |-> seq_fetch_busy);
 
   // job context held from the first command to the completion
   a_context_stable :
   assert property (@(posedge clk) disable iff (!rst_n) context_live && !seq_comp_push
       |=> $stable(ctl_job_m) && $stable(ctl_job_k) && $stable(ctl_job_l) && $stable(ctl_job_n)
       && $stable(ctl_job_p) && $stable(ctl_job_iters) && $stable(ctl_user_row0)
-      && $stable(ctl_row_user) && $stable(ctl_layer_user));
+      && $stable(ctl_row_user) && $stable(ctl_layer_user) && $stable(ctl_mac_hbuf));
 
   // verilog_format: on
 

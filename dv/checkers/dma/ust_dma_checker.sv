@@ -308,6 +308,10 @@ module ust_dma_checker (
   a_start_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_dma_start |-> ctl_dma_addr[5:0] == 0)
   else $error("ust_dma: command address not 64-byte aligned");
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_done |->
+      rd_out == 0 && wr_out == 0 && aw_count == w_count)
+  else $error("ust_dma: done with a burst, a W beat or a response still owed");
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dma_done |=> !dma_done)
   else $error("ust_dma: done longer than one cycle");

@@ -48,7 +48,11 @@ class Tb:
         self.rng = random.Random(SEED)
         self.cycle = 0
         self.jobs_by_addr = {}
+        self.fetch = None
         self.cur = None
+        self.fetch_index = -1
+        self.run_index = -1
+        self.take_context = False
         self.events = []
         self.records = []
         self.contexts = []
@@ -92,6 +96,8 @@ class Tb:
 
     def drop_units(self):
         self.gens = {name: None for name in UNITS}
+        self.fetch = None
+        self.cur = None
         self.drive_idle()
 
     async def power_on(self):
@@ -132,6 +138,14 @@ class Tb:
                 probe(self.cycle)
             if int(d.rst_n.value) == 0:
                 continue
+            if self.take_context:
+                self.contexts.append(self.snapshot())
+                self.take_context = False
+            # the job ahead becomes the running job
+            if int(d.seq_promote.value):
+                self.cur = self.fetch
+                self.run_index = self.fetch_index
+                self.take_context = True
             for name in UNITS:
                 gen = self.gens[name]
                 if gen is not None:
@@ -141,8 +155,8 @@ class Tb:
                         self.gens[name] = None
             self.sample_starts()
 
-    def add_event(self, event):
-        self.events.append((self.cycle, event))
+    def add_event(self, event, index=None):
+        self.events.append((self.cycle, event, self.run_index if index is None else index))
         for hook in self.hooks:
             hook(self.cycle, event)
 
@@ -160,16 +174,25 @@ class Tb:
             cmd = int(d.ctl_dma_cmd.value)
             addr = int(d.ctl_dma_addr.value)
             buf = int(d.ctl_dma_buf.value) if cmd in (DCMD["LOAD_H"], DCMD["LOAD_V"], DCMD["STORE_V"]) else None
+            ahead = cmd in (DCMD["DESC"], DCMD["LOAD_H"])
             if cmd == DCMD["DESC"]:
-                self.cur = self.jobs_by_addr.get(addr)
-                if self.cur is not None:
-                    self.cur.reset_counters()
+                self.fetch = self.jobs_by_addr.get(addr)
+                self.fetch_index += 1
+                if self.fetch is not None:
+                    self.fetch.reset_counters()
             if cmd == DCMD["RECORD"]:
                 self.records.append((addr, record_words(int(d.ctl_dma_record.value))))
             if cmd == DCMD["LOAD_H"]:
-                self.contexts.append(self.snapshot())
-            self.add_event(("dma", cmd, addr, buf, phase))
-            self.start_unit("dma", self.serve_dma(self.cur, cmd))
+                # a load carries the dimensions of the job ahead
+                given = (int(d.ctl_dma_cols.value), int(d.ctl_dma_rows.value))
+                dims = None
+                if self.fetch is not None:
+                    rows = sum(user[0] for user in self.fetch.users[: self.fetch.k])
+                    dims = (self.fetch.m & 0x7F, rows & 0x7F)
+                if dims != given:
+                    self.protocol_errors.append((self.cycle, "LOAD_H dimensions", given))
+            self.add_event(("dma", cmd, addr, buf, phase), self.fetch_index if ahead else None)
+            self.start_unit("dma", self.serve_dma(self.fetch if ahead else self.cur, cmd))
         if int(d.ctl_mac_start.value):
             op = int(d.ctl_mac_op.value)
             hbuf = int(d.ctl_mac_hbuf.value) if op in (MOP["HV"], MOP["G"], MOP["MF"]) else None
@@ -331,13 +354,12 @@ class Tb:
         return out
 
     def job_groups(self):
-        groups = []
-        for cycle, event in self.events:
-            if event[0] == "dma" and event[1] == DCMD["DESC"]:
-                groups.append([])
-            if groups:
-                groups[-1].append((cycle, event))
-        return groups
+        """Events of each job in fetch order, those of the job ahead included."""
+        groups = {}
+        for cycle, event, index in self.events:
+            if index >= 0:
+                groups.setdefault(index, []).append((cycle, event))
+        return [groups[index] for index in sorted(groups)]
 
 
 async def setup(dut):
@@ -347,8 +369,21 @@ async def setup(dut):
     return tb
 
 
+def fetch_free(event):
+    """The job ahead is fetched in any phase and into either H buffer, so both are masked."""
+    if event[0] == "dma" and event[1] in (DCMD["DESC"], DCMD["LOAD_H"]):
+        return event[:3] + (None if event[1] == DCMD["DESC"] else "H", None)
+    if event[0] == "mac" and event[2] is not None:
+        return event[:2] + ("H",) + event[3:]
+    return event
+
+
 def check_group(tb, job, group, expected_events):
-    got = [event for _, event in group]
+    hbufs = {event[3] for _, event in group if event[0] == "dma" and event[1] == DCMD["LOAD_H"]}
+    hbufs |= {event[2] for _, event in group if event[0] == "mac" and event[2] is not None}
+    assert len(hbufs) <= 1, f"job {job.tag:#x} loads and reads H buffers {hbufs}"
+    expected_events = [fetch_free(event) for event in expected_events]
+    got = [fetch_free(event) for _, event in group]
     for index, (want, have) in enumerate(zip(expected_events, got)):
         assert want == have, f"job {job.tag:#x} event {index}: expected {want}, got {have}"
     assert len(got) == len(expected_events), (
@@ -954,21 +989,25 @@ async def test_comp_full_wait(dut):
 
 @cocotb.test()
 async def test_enable_gating(dut):
+    """Clearing ENABLE stops taking entries, and a job already taken ahead still completes."""
     tb = await setup(dut)
-    jobs = [Job(0x8001, 0, iters=3), Job(0x8002, 1, iters=1)]
+    jobs = [Job(0x8001, 0, iters=3), Job(0x8002, 1, iters=1), Job(0x8003, 2, iters=1)]
     for job in jobs:
         assert await tb.push(job) == AxiResp.OKAY
     await tb.cycles(100)
     assert not tb.events
     assert await tb.read_ok(REG["STATUS"]) == 0x0
     await tb.write_ok(REG["CTRL"], 1)
-    while not any(e[0] == "user" for _, e in tb.events):
+    while not any(e[0] == "user" for _, e, _ in tb.events):
         await tb.cycles(1)
+    descs = [e for _, e, _ in tb.events if e[0] == "dma" and e[1] == DCMD["DESC"]]
+    assert [e[2] for e in descs] == [jobs[0].desc_addr, jobs[1].desc_addr], "second job not fetched ahead"
     await tb.write_ok(REG["CTRL"], 0)
-    done = await tb.take_completions(1)
+    done = await tb.take_completions(2)
     await tb.cycles(100)
-    assert len(tb.job_groups()) == 1
+    assert len(tb.job_groups()) == 2
     assert await tb.read_ok(REG["QLEVEL"]) == 1
+    assert await tb.read_ok(REG["STATUS"]) & 0x1 == 0
     await tb.write_ok(REG["CTRL"], 1)
     done += await tb.take_completions(1)
     assert done == [expect_job(job, tb.b)[2] for job in jobs]
@@ -988,6 +1027,13 @@ async def test_reset_mid_job(dut):
     while int(dut.ctl_phase.value) != PH["SEARCH"]:
         await tb.cycles(1)
     await tb.cycles(5)
+    # the second job is held ahead with its H loaded, and the reset drops it too
+    limit = tb.cycle + 400
+    while int(dut.u_seq.fstate.value) != 5:
+        assert tb.cycle < limit, "second job not held ahead"
+        await tb.cycles(1)
+    assert int(dut.ctl_phase.value) == PH["SEARCH"]
+    assert [e[2] for _, e, i in tb.events if i == 1 and e[0] == "dma"] == [0x110000, 0x111000]
     dut.rst_n.value = 0
     tb.drop_units()
     for _ in range(3):
@@ -1022,10 +1068,62 @@ async def test_reset_mid_job(dut):
     assert await tb.read_ok(REG["CTRL"]) == 0
     assert int(dut.ctl_phase.value) == PH["IDLE"]
     # the block runs the next job cleanly
+    assert int(dut.u_seq.fstate.value) == 0
     tb.events.clear()
     tb.records.clear()
     await run_and_check(tb, [Job(0x9004, 3, iters=2, warm=True)])
 
+
+
+def event_cycle(group, kind, cmd):
+    return next(cycle for cycle, event in group if event[0] == kind and event[1] == cmd)
+
+
+@cocotb.test()
+async def test_prefetch(dut):
+    """The next job is fetched and its H loaded while the running job computes."""
+    tb = await setup(dut)
+    slow = Job(0xA001, 0, iters=2)
+    slow.search_delay = 200
+    jobs = [
+        slow,
+        good_job(0xA002, 1, warm=True),
+        # a bad descriptor right behind a good one fetches nothing more
+        Job(0xA003, 2, m=3),
+        Job(0xA004, 3, faults=("DESC",)),
+        good_job(0xA005, 4),
+        Job(0xA006, 5, iters=2, faults=("LOAD_H",)),
+        good_job(0xA007, 6),
+        Job(0xA008, 7, m=3, rec_off=0x20),
+        good_job(0xA009, 8, iters=2),
+    ]
+    await run_and_check(tb, jobs)
+    groups = tb.job_groups()
+    store = event_cycle(groups[0], "dma", DCMD["STORE_V"])
+    load = next(event for _, event in groups[1] if event[0] == "dma" and event[1] == DCMD["LOAD_H"])
+    assert event_cycle(groups[1], "dma", DCMD["LOAD_H"]) < store
+    assert load[4] in (PH["START"], PH["HV"], PH["G"], PH["GRAM"], PH["SEARCH"], PH["VX"], PH["SCALE"])
+    hbuf = [next((e[2] for _, e in g if e[0] == "mac" and e[2] is not None), None) for g in groups]
+    loads = [next((e[3] for _, e in g if e[0] == "dma" and e[1] == DCMD["LOAD_H"]), None) for g in groups]
+    assert loads[1] != hbuf[0], "the job ahead loaded the H buffer in use"
+    # the buffers alternate over the jobs that compute
+    used = [h for h in hbuf if h is not None]
+    assert all(a != b for a, b in zip(used, used[1:])), f"H buffers {used}"
+    # a rejected or failed job ahead starts no load
+    for index in (2, 3, 7):
+        assert loads[index] is None
+
+    # the running job's store waits for a long H load of the job ahead, and no command overlaps
+    tb.events.clear()
+    tb.records.clear()
+    tb.delay_max = 2
+    first = good_job(0xA101, 10)
+    first.search_delay = 150
+    second = good_job(0xA102, 11, dma_delay={"LOAD_H": 400})
+    await run_and_check(tb, [first, second])
+    groups = tb.job_groups()[-2:]
+    load = event_cycle(groups[1], "dma", DCMD["LOAD_H"])
+    assert event_cycle(groups[0], "dma", DCMD["STORE_V"]) > load + 400
 
 
 def c_header(path):

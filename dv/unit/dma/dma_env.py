@@ -328,9 +328,8 @@ class Env:
         dut.ctl_dma_addr.value = 0
         dut.ctl_dma_buf.value = 0
         dut.ctl_dma_record.value = 0
-        dut.ctl_job_m.value = 4
-        dut.ctl_job_n.value = 1
-        dut.ctl_job_l.value = 1
+        dut.ctl_dma_rows.value = 1
+        dut.ctl_dma_cols.value = 4
         dut.mem_dma_mem_rdata.value = 0
         self.port.set_vexp()
         self.mem = memory
@@ -350,10 +349,10 @@ class Env:
         dut.ctl_dma_cmd.value = cmd
         dut.ctl_dma_addr.value = addr
         dut.ctl_dma_buf.value = buf
+        # the command carries its matrix's rows and columns: N x M for H, L x M for V
         dut.ctl_dma_record.value = record
-        dut.ctl_job_m.value = m
-        dut.ctl_job_n.value = n
-        dut.ctl_job_l.value = l
+        dut.ctl_dma_rows.value = n if cmd == DCMD_LOAD_H else l
+        dut.ctl_dma_cols.value = m
         dut.ctl_dma_start.value = 1
         await FallingEdge(dut.clk)
         dut.ctl_dma_start.value = 0
@@ -361,9 +360,8 @@ class Env:
         dut.ctl_dma_addr.value = self.rng.getrandbits(26) << 6
         dut.ctl_dma_buf.value = self.rng.getrandbits(1)
         dut.ctl_dma_record.value = self.rng.getrandbits(512)
-        dut.ctl_job_m.value = self.rng.randrange(128)
-        dut.ctl_job_n.value = self.rng.randrange(128)
-        dut.ctl_job_l.value = self.rng.randrange(128)
+        dut.ctl_dma_rows.value = self.rng.randrange(128)
+        dut.ctl_dma_cols.value = self.rng.randrange(128)
         for cycle in range(limit):
             if bit(dut.dma_done):
                 err = uint(dut.dma_err)

@@ -440,9 +440,9 @@ async def test_reset_midway(dut):
         await FallingEdge(dut.clk)
         dut.ctl_dma_cmd.value = cmd
         dut.ctl_dma_addr.value = addr
-        dut.ctl_job_m.value = b["m_max"]
-        dut.ctl_job_n.value = b["n_max"]
-        dut.ctl_job_l.value = b["l_max"]
+        dut.ctl_dma_record.value = 0
+        dut.ctl_dma_rows.value = b["n_max"] if cmd == DCMD_LOAD_H else b["l_max"]
+        dut.ctl_dma_cols.value = b["m_max"]
         dut.ctl_dma_start.value = 1
         await FallingEdge(dut.clk)
         dut.ctl_dma_start.value = 0
@@ -485,3 +485,21 @@ async def test_throughput(dut):
     # a fixed start and drain of the pipeline on top of one beat a cycle
     assert load_cycles <= beats + 16, f"load took {load_cycles} cycles for {beats} beats"
     assert store_cycles <= store_beats + 20, f"store took {store_cycles} cycles for {store_beats} beats"
+
+
+@cocotb.test()
+async def test_prefetch_loads(dut):
+    """H loads of the job ahead alternate buffers between the stores and records of the running job."""
+    env, ram = await ram_env(dut, 23)
+    b = env.b
+    set_pauses(ram, env.rng, 0.3)
+    addr = 0x60000
+    for step in range(6):
+        buf = step % 2
+        rows = env.rng.randrange(1, b["n_max"] + 1)
+        cols = env.rng.randrange(4, b["m_max"] + 1)
+        await run_load(env, RGN_H, buf, rows, cols, addr + 0x8000 * step)
+        m = env.rng.randrange(4, b["m_max"] + 1)
+        await run_store(env, env.rng.getrandbits(1), m, env.rng.randrange(1, b["l_max"] + 1),
+                        addr + 0x40000 + 0x8000 * step)
+        await run_record(env, addr + 0x80000 + 0x40 * step)
