@@ -259,10 +259,11 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
         assert len(set(slots)) == len(slots), f"probes of one round share a slot: {slots}"
         if incumbent is not None:
             assert incumbent not in slots, "probe started into the incumbent slot"
-        for slot, mu_probe in got_group:
-            if evaluate(p_bits, chol, mu_probe)["ok"] and mu_probe == min(
-                    m for s, m in got_group if evaluate(p_bits, chol, m)["ok"]):
-                incumbent = slot
+        # the smallest q whose probe meets the budget becomes the incumbent, q in issue order
+        oks = [(slot, m) for slot, m in got_group if evaluate(p_bits, chol, m)["ok"]]
+        if oks:
+            best = min(m for _, m in oks)
+            incumbent = next(slot for slot, m in oks if m == best)
     assert mu == ref["mu"], f"mu {mu:#x} vs model {ref['mu']:#x}"
     assert out["fail"] == int(ref["fail"])
     last_in_slot = {}
@@ -449,3 +450,31 @@ async def test_reset_in_search(dut):
     assert int(dut.pwr_chol_start.value) == 0 and int(dut.pwr_done.value) == 0
     out = await run_search(dut, chol, p_bits, 6, random.Random(4))
     assert out["mu"] > 0
+
+
+class SkewedChol(CholEmulator):
+    """Probe 0 reports an X norm far below the true one, which puts the tangent bound past mu_hi."""
+
+    def solve(self, mu_bits):
+        res = super().solve(mu_bits)
+        if mu_bits == 0 and not res["pivot_fail"]:
+            res = dict(res, xnorm=w(wf(res["xnorm"]) * 1e-6))
+            self.cache[mu_bits] = res
+        return res
+
+
+@cocotb.test()
+async def test_clamp_lower_bound(dut):
+    """A lower bound above mu_hi is clamped to it before the rounds."""
+    await setup(dut)
+    rng = np.random.default_rng(21)
+    chol = SkewedChol(*random_problem(rng, 6, 16))
+    p_bits = w(p_at_zero(chol) * 0.3)
+    probe0 = evaluate(p_bits, chol, 0)
+    assert probe0["feasible"] and not probe0["ok"]
+    tangent = (wf(probe0["p"]) - wf(p_bits)) / (2.0 * wf(probe0["xnorm"]))
+    _, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
+    assert tangent > ref_hi, "the case does not reach the clamp"
+    out = await run_search(dut, chol, p_bits, 4, random.Random(5))
+    lo_bits, hi_bits = out["bracket"]
+    assert lo_bits == hi_bits, f"bracket not clamped: {lo_bits:#x} {hi_bits:#x}"
