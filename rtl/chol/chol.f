@@ -7,4 +7,5 @@ ust_chol_slots.v
 ust_chol_load.v
 ust_chol_fetch.v
 ust_chol_board.v
+ust_chol_engine.v
 ust_chol.v

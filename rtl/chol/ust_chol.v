@@ -47,31 +47,24 @@ module ust_chol (
   localparam LANES = UST_L_MAX + 1;
   localparam A_W = LANES * UST_CWIDE_W;
   localparam X_W = UST_L_MAX * UST_CWIDE_W;
-  localparam EXP_LSB = UST_WIDE_FRAC_W;
-  localparam SIGN_BIT = UST_WIDE_W - 1;
-  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
   localparam D_W = 2 * UST_CWIDE_W;
-  localparam [IDX_W-1:0] IDX_ONE = 1;
-  localparam [IDX_W-1:0] IDX_TWO = 2;
-
-  // op kinds and pipeline depths
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_LOAD = 2'd0;
-  localparam [KIND_W-1:0] KIND_FWD = 2'd1;
-  localparam [KIND_W-1:0] KIND_BACK = 2'd2;
+  localparam ENGINES = 3;
+  localparam ENG_W = 2;
+  localparam UNITS = (UST_L_MAX > 8) ? 2 : 1;
   localparam OP_DEPTH = UST_CMUL_LAT;
-  localparam OP_READ = UST_CMUL_LAT - 1;
   localparam SUM_DEPTH = UST_ADD_LAT;
-  localparam SCALE_DEPTH = UST_MUL_LAT;
+  localparam LOAD_GAP = UST_CMUL_LAT - UST_RD_LAT;
+  localparam GATHER_W = 2;
+  localparam [GATHER_W-1:0] LOAD_GATHER = 2;
 
   input clk;
   input rst_n;
   // L is at most 16, so the top bits of the job fields go unused
   /* verilator lint_off UNUSEDSIGNAL */
   input [UST_DIM_W-1:0] ctl_job_l;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [UST_USER_W*UST_L_MAX-1:0] ctl_layer_user;
   input [UST_DIM_W*UST_K_MAX-1:0] ctl_user_layer0;
-  /* verilator lint_on UNUSEDSIGNAL */
   input pwr_chol_start;
   input [UST_SLOT_W-1:0] pwr_chol_slot;
   input [UST_WIDE_W-1:0] pwr_chol_mu;
@@ -102,106 +95,156 @@ module ust_chol (
   input [UST_LAYER_W-1:0] mac_x_col;
   output [UST_CWIDE_W-1:0] chol_x_data;
 
+  genvar engine;
+  genvar unit;
   integer stage;
+  integer scan;
 
-  // ordered key of a wide value, every zero maps to the same key
-  function [UST_WIDE_W-1:0] order_key;
-    input [UST_WIDE_W-1:0] value;
+  function [ENG_W-1:0] next_engine;
+    input [ENG_W-1:0] current;
     begin
-      if (value[SIGN_BIT-1:EXP_LSB] == {UST_EXP_W{1'b0}}) begin
-        order_key = {1'b1, {(UST_WIDE_W - 1) {1'b0}}};
-      end else if (value[SIGN_BIT]) begin
-        order_key = ~value;
-      end else begin
-        order_key = {1'b1, value[SIGN_BIT-1:0]};
+      next_engine = (current == ENGINES - 1) ? {ENG_W{1'b0}} : current + 1'b1;
+    end
+  endfunction
+
+  // Pick a requester, urgent ones first, each class in turn from start.
+  function [ENG_W:0] pick_engine;
+    input [ENGINES-1:0] want;
+    input [ENGINES-1:0] urgent;
+    input [ENG_W-1:0] start;
+    integer step;
+    reg [ENG_W-1:0] at;
+    begin
+      pick_engine = {(ENG_W + 1) {1'b0}};
+      at = start;
+      for (step = 0; step < ENGINES; step = step + 1) begin
+        if (!pick_engine[ENG_W] && want[at] && urgent[at]) begin
+          pick_engine = {1'b1, at};
+        end
+        at = next_engine(at);
+      end
+      at = start;
+      for (step = 0; step < ENGINES; step = step + 1) begin
+        if (!pick_engine[ENG_W] && want[at]) begin
+          pick_engine = {1'b1, at};
+        end
+        at = next_engine(at);
       end
     end
   endfunction
 
-  function is_sat;
-    input [UST_EXP_W-1:0] exponent;
-    begin
-      is_sat = (exponent == EXP_SAT);
-    end
-  endfunction
+  // probe contexts
+  wire [ENGINES-1:0] chol_busy;
+  wire [ENGINES-1:0] chol_finish;
+  reg [UST_SLOT_W-1:0] chol_slot[0:ENGINES-1];
+  reg [UST_WIDE_W-1:0] chol_mu[0:ENGINES-1];
+  reg [IDX_W-1:0] chol_l[0:ENGINES-1];
+  reg [ENG_W-1:0] chol_free;
+  reg chol_free_any;
 
-  // only the exponent field is looked at
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [UST_EXP_W-1:0] exp_of;
-    input [UST_WIDE_W-1:0] value;
-    begin
-      exp_of = value[SIGN_BIT-1:EXP_LSB];
+  always @(*) begin
+    chol_free = {ENG_W{1'b0}};
+    chol_free_any = 1'b0;
+    for (scan = ENGINES - 1; scan >= 0; scan = scan - 1) begin
+      if (!chol_busy[scan]) begin
+        chol_free = scan[ENG_W-1:0];
+        chol_free_any = 1'b1;
+      end
     end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  end
 
-  // lane of a packed row, zero past its end
-  function [UST_CWIDE_W-1:0] pick_lane;
-    input [A_W-1:0] data;
-    input [IDX_W-1:0] index;
+  assign chol_ready = chol_free_any;
+  wire chol_start = pwr_chol_start && chol_free_any;
+
+  always @(posedge clk) begin
+    if (chol_start) begin
+      chol_slot[chol_free] <= pwr_chol_slot;
+      chol_mu[chol_free]   <= pwr_chol_mu;
+      chol_l[chol_free]    <= ctl_job_l[IDX_W-1:0];
+    end
+  end
+
+  // first engine of a set
+  function [ENG_W-1:0] first_engine;
+    input [ENGINES-1:0] set;
     integer n;
     begin
-      pick_lane = {UST_CWIDE_W{1'b0}};
-      for (n = 0; n < LANES; n = n + 1) begin
-        if (index == n[IDX_W-1:0]) begin
-          pick_lane = data[n*UST_CWIDE_W+:UST_CWIDE_W];
+      first_engine = {ENG_W{1'b0}};
+      for (n = ENGINES - 1; n >= 0; n = n - 1) begin
+        if (set[n]) begin
+          first_engine = n[ENG_W-1:0];
         end
       end
     end
   endfunction
 
-  // probe state
-  reg chol_busy;
-  reg [UST_SLOT_W-1:0] chol_slot;
-  reg [UST_WIDE_W-1:0] chol_mu;
-  reg [IDX_W-1:0] chol_l;
-  wire chol_start = pwr_chol_start && !chol_busy;
-  wire chol_finish;
+  // The probes of a round share B and D, so one load serves every probe
+  // waiting with the same L. It waits LOAD_GATHER cycles after the first
+  // start, or less once no engine is free, so the starts of a round that
+  // come on successive cycles share it.
+  reg [ENGINES-1:0] chol_ld_want;
+  reg [GATHER_W-1:0] chol_ld_age;
+  reg [ENGINES-1:0] chol_ld_pick;
+  wire chol_ld_active;
+  wire chol_ld_slot_free;
+  wire chol_ld_wanted = (chol_ld_want != {ENGINES{1'b0}});
+  wire chol_ld_start = !chol_ld_active && chol_ld_wanted &&
+      ((chol_ld_age == LOAD_GATHER) || !chol_free_any);
+  wire chol_ld_issue;
+  wire [IDX_W-1:0] chol_ld_next;
+  wire [ENGINES-1:0] chol_ld_owner;
+  wire chol_ld_arrive;
+  wire [IDX_W-1:0] chol_ld_arrive_row;
+  wire [ENGINES-1:0] chol_ld_arrive_owner;
+  wire [UST_WIDE_W-1:0] chol_ld_bdiag;
+  wire chol_ld_valid;
+  wire [ENGINES-1:0] chol_ld_valid_owner;
+  wire [IDX_W-1:0] chol_ld_row;
+  wire [A_W-1:0] chol_ld_packed;
+  wire [ENGINES*UST_L_MAX-1:0] chol_a_busy;
+  wire [IDX_W-1:0] chol_ld_rows = chol_l[first_engine(chol_ld_want)];
+  reg [UST_L_MAX-1:0] chol_ld_busy;
 
-  assign chol_ready = !chol_busy;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_busy <= 1'b0;
-      chol_slot <= {UST_SLOT_W{1'b0}};
-      chol_mu <= UST_WIDE_ZERO;
-      chol_l <= {IDX_W{1'b0}};
-    end else if (chol_start) begin
-      chol_busy <= 1'b1;
-      chol_slot <= pwr_chol_slot;
-      chol_mu <= pwr_chol_mu;
-      chol_l <= ctl_job_l[IDX_W-1:0];
-    end else if (chol_finish) begin
-      chol_busy <= 1'b0;
+  always @(*) begin
+    chol_ld_busy = {UST_L_MAX{1'b0}};
+    for (scan = 0; scan < ENGINES; scan = scan + 1) begin
+      chol_ld_pick[scan] = chol_ld_want[scan] && (chol_l[scan] == chol_ld_rows);
+      if (chol_ld_owner[scan]) begin
+        chol_ld_busy = chol_ld_busy | chol_a_busy[scan*UST_L_MAX+:UST_L_MAX];
+      end
     end
   end
 
-  // scoreboards of the probe's rows
-  wire [UST_L_MAX-1:0] chol_a_busy;
-  wire [UST_L_MAX-1:0] chol_x_busy;
-  wire [UST_L_MAX-1:0] chol_a_hard;
-  wire [UST_L_MAX-1:0] chol_x_hard;
-  wire [UST_L_MAX-1:0] chol_a_wait;
-  wire [UST_L_MAX-1:0] chol_x_wait;
-
-  // loads of B and D
-  wire chol_ld_issue;
-  wire [IDX_W-1:0] chol_ld_next;
-  wire chol_ld_arrive;
-  wire [UST_WIDE_W-1:0] chol_ld_bdiag;
-  wire chol_ld_v_s3;
-  wire [IDX_W-1:0] chol_ld_row_s3;
-  wire [A_W-1:0] chol_ld_packed_s3;
-  wire [UST_WIDE_W-1:0] chol_max_run;
-  wire [UST_WIDE_W-1:0] chol_piv_bdiag;
-  wire [IDX_W-1:0] chol_piv_r_row;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_ld_want <= {ENGINES{1'b0}};
+      chol_ld_age  <= {GATHER_W{1'b0}};
+    end else begin
+      for (scan = 0; scan < ENGINES; scan = scan + 1) begin
+        if (chol_start && chol_free == scan[ENG_W-1:0]) begin
+          chol_ld_want[scan] <= 1'b1;
+        end else if (chol_ld_start && chol_ld_pick[scan]) begin
+          chol_ld_want[scan] <= 1'b0;
+        end
+      end
+      if (!chol_ld_wanted || chol_ld_start) begin
+        chol_ld_age <= {GATHER_W{1'b0}};
+      end else if (chol_ld_age != LOAD_GATHER) begin
+        chol_ld_age <= chol_ld_age + 1'b1;
+      end
+    end
+  end
 
   ust_chol_load u_load (
       .clk               (clk),
       .rst_n             (rst_n),
-      .load_start        (chol_start),
-      .load_rows         (chol_l),
-      .load_busy         (chol_a_busy),
+      .load_start        (chol_ld_start),
+      .load_owner_in     (chol_ld_pick),
+      .load_rows         (chol_ld_rows),
+      .load_pack_rows    (chol_l[first_engine(chol_ld_arrive_owner)]),
+      .load_busy         (chol_ld_busy),
+      .load_slot_free    (chol_ld_slot_free),
+      .load_active       (chol_ld_active),
       .ctl_layer_user    (ctl_layer_user),
       .ctl_user_layer0   (ctl_user_layer0),
       .chol_mem_req      (chol_mem_req),
@@ -216,697 +259,354 @@ module ust_chol (
       .user_d_data       (user_d_data),
       .load_issue        (chol_ld_issue),
       .load_next         (chol_ld_next),
+      .load_owner        (chol_ld_owner),
       .load_arrive       (chol_ld_arrive),
+      .load_arrive_row   (chol_ld_arrive_row),
+      .load_arrive_owner (chol_ld_arrive_owner),
       .load_bdiag        (chol_ld_bdiag),
-      .load_valid        (chol_ld_v_s3),
-      .load_row          (chol_ld_row_s3),
-      .load_packed       (chol_ld_packed_s3),
-      .load_max          (chol_max_run),
-      .load_diag_row     (chol_piv_r_row[ROW_ADDR_W-1:0]),
-      .load_diag         (chol_piv_bdiag)
+      .load_valid        (chol_ld_valid),
+      .load_valid_owner  (chol_ld_valid_owner),
+      .load_row          (chol_ld_row),
+      .load_packed       (chol_ld_packed)
   );
 
-  // op issue stage
-  reg chol_op_v_s1;
-  reg [KIND_W-1:0] chol_op_kind_s1;
-  reg [IDX_W-1:0] chol_op_row_s1;
-  reg chol_op_first_s1;
-  reg chol_op_second_s1;
-  reg [A_W-1:0] chol_op_vec_s1;
-  reg [UST_CWIDE_W-1:0] chol_op_mult_s1;
-  wire chol_op_issue;
-  wire [KIND_W-1:0] chol_op_kind;
-  wire [IDX_W-1:0] chol_op_row;
-  wire chol_op_first;
-  wire chol_op_second;
-  wire [A_W-1:0] chol_op_vec;
-  wire [UST_CWIDE_W-1:0] chol_op_mult;
+  // row operation requests
+  wire [ENGINES-1:0] chol_op_req;
+  wire [ENGINES-1:0] chol_op_urgent;
+  wire [ENGINES-1:0] chol_op_conj;
+  wire [ENGINES*A_W-1:0] chol_op_vec;
+  wire [ENGINES*UST_CWIDE_W-1:0] chol_op_mult;
+  wire [ENGINES*A_W-1:0] chol_sum_old;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_op_v_s1 <= 1'b0;
-      chol_op_kind_s1 <= KIND_LOAD;
-      chol_op_row_s1 <= {IDX_W{1'b0}};
-      chol_op_first_s1 <= 1'b0;
-      chol_op_second_s1 <= 1'b0;
-    end else begin
-      chol_op_v_s1 <= chol_op_issue;
-      if (chol_op_issue) begin
-        chol_op_kind_s1 <= chol_op_kind;
-        chol_op_row_s1 <= chol_op_row;
-        chol_op_first_s1 <= chol_op_first;
-        chol_op_second_s1 <= chol_op_second;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (chol_op_issue) begin
-      chol_op_vec_s1  <= chol_op_vec;
-      chol_op_mult_s1 <= chol_op_mult;
-    end
-  end
-
-  // op tags through the complex multiply
-  reg [OP_DEPTH:1] chol_cm_v;
-  reg [KIND_W-1:0] chol_cm_kind[1:OP_DEPTH];
-  reg [IDX_W-1:0] chol_cm_row[1:OP_DEPTH];
-  reg [OP_DEPTH:1] chol_cm_first;
-  reg [OP_DEPTH:1] chol_cm_second;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_cm_v <= {OP_DEPTH{1'b0}};
-      chol_cm_first <= {OP_DEPTH{1'b0}};
-      chol_cm_second <= {OP_DEPTH{1'b0}};
-      for (stage = 1; stage <= OP_DEPTH; stage = stage + 1) begin
-        chol_cm_kind[stage] <= KIND_LOAD;
-        chol_cm_row[stage]  <= {IDX_W{1'b0}};
-      end
-    end else begin
-      chol_cm_v <= {chol_cm_v[OP_DEPTH-1:1], chol_op_v_s1};
-      chol_cm_first <= {chol_cm_first[OP_DEPTH-1:1], chol_op_first_s1};
-      chol_cm_second <= {chol_cm_second[OP_DEPTH-1:1], chol_op_second_s1};
-      chol_cm_kind[1] <= chol_op_kind_s1;
-      chol_cm_row[1] <= chol_op_row_s1;
-      for (stage = 2; stage <= OP_DEPTH; stage = stage + 1) begin
-        chol_cm_kind[stage] <= chol_cm_kind[stage-1];
-        chol_cm_row[stage]  <= chol_cm_row[stage-1];
-      end
-    end
-  end
-
-  // target reads land with the product
-  wire chol_a_rd_op = chol_cm_v[OP_READ] && (chol_cm_kind[OP_READ] == KIND_FWD);
-  wire chol_x_rd_op = chol_cm_v[OP_READ] && (chol_cm_kind[OP_READ] == KIND_BACK);
-  wire [A_W-1:0] chol_a_rd_data;
-  wire [X_W-1:0] chol_x_rd_data;
-  wire chol_pf_issue;
-  wire [ROW_ADDR_W-1:0] chol_pf_row;
-  wire chol_a_rd_en = chol_a_rd_op || chol_pf_issue;
-  wire [ROW_ADDR_W-1:0] chol_a_rd_addr = chol_a_rd_op ?
-      chol_cm_row[OP_READ][ROW_ADDR_W-1:0] : chol_pf_row;
-  wire chol_x_rd_en = chol_x_rd_op;
-  wire [ROW_ADDR_W-1:0] chol_x_rd_addr = chol_cm_row[OP_READ][ROW_ADDR_W-1:0];
-
-  // row update datapath
-  wire chol_sum_in_op = chol_cm_v[OP_DEPTH];
-  wire chol_sum_in_v = chol_sum_in_op || chol_ld_v_s3;
-  wire [KIND_W-1:0] chol_sum_in_kind = chol_sum_in_op ? chol_cm_kind[OP_DEPTH] : KIND_LOAD;
-  wire [IDX_W-1:0] chol_sum_in_row = chol_sum_in_op ? chol_cm_row[OP_DEPTH] : chol_ld_row_s3;
-  wire chol_sum_in_first = chol_sum_in_op ? chol_cm_first[OP_DEPTH] :
-      (chol_ld_row_s3 == {IDX_W{1'b0}});
-  wire chol_sum_in_second = chol_sum_in_op ? chol_cm_second[OP_DEPTH] : (chol_ld_row_s3 == IDX_ONE);
-  wire [A_W-1:0] chol_sum_old = (chol_cm_kind[OP_DEPTH] == KIND_BACK) ?
-      {{UST_CWIDE_W{1'b0}}, chol_x_rd_data} : chol_a_rd_data;
-  wire [LANES-1:0] chol_mu_lane = {{(LANES - 1) {1'b0}}, 1'b1} << (chol_ld_row_s3 + 1'b1);
-  wire [A_W-1:0] chol_sum;
-
-  ust_chol_rowop u_rowop (
-      .clk           (clk),
-      .rowop_vec     (chol_op_vec_s1),
-      .rowop_mult    (chol_op_mult_s1),
-      .rowop_conj    (chol_op_kind_s1 == KIND_FWD),
-      .rowop_load    (!chol_sum_in_op),
-      .rowop_old     (chol_sum_old),
-      .rowop_load_row(chol_ld_packed_s3),
-      .rowop_mu_lane (chol_mu_lane),
-      .rowop_mu      (chol_mu),
-      .rowop_sum     (chol_sum)
-  );
-
-  reg [SUM_DEPTH:1] chol_sm_v;
-  reg [KIND_W-1:0] chol_sm_kind[1:SUM_DEPTH];
-  reg [IDX_W-1:0] chol_sm_row[1:SUM_DEPTH];
-  reg [SUM_DEPTH:1] chol_sm_first;
-  reg [SUM_DEPTH:1] chol_sm_second;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_sm_v <= {SUM_DEPTH{1'b0}};
-      chol_sm_first <= {SUM_DEPTH{1'b0}};
-      chol_sm_second <= {SUM_DEPTH{1'b0}};
-      for (stage = 1; stage <= SUM_DEPTH; stage = stage + 1) begin
-        chol_sm_kind[stage] <= KIND_LOAD;
-        chol_sm_row[stage]  <= {IDX_W{1'b0}};
-      end
-    end else begin
-      chol_sm_v <= {chol_sm_v[SUM_DEPTH-1:1], chol_sum_in_v};
-      chol_sm_first <= {chol_sm_first[SUM_DEPTH-1:1], chol_sum_in_first};
-      chol_sm_second <= {chol_sm_second[SUM_DEPTH-1:1], chol_sum_in_second};
-      chol_sm_kind[1] <= chol_sum_in_kind;
-      chol_sm_row[1] <= chol_sum_in_row;
-      for (stage = 2; stage <= SUM_DEPTH; stage = stage + 1) begin
-        chol_sm_kind[stage] <= chol_sm_kind[stage-1];
-        chol_sm_row[stage]  <= chol_sm_row[stage-1];
-      end
-    end
-  end
-
-  // results of the update
-  wire chol_out_v = chol_sm_v[SUM_DEPTH];
-  wire [KIND_W-1:0] chol_out_kind = chol_sm_kind[SUM_DEPTH];
-  wire [IDX_W-1:0] chol_out_row = chol_sm_row[SUM_DEPTH];
-  wire [ROW_ADDR_W-1:0] chol_out_addr = chol_out_row[ROW_ADDR_W-1:0];
-  wire chol_out_first = chol_sm_first[SUM_DEPTH];
-  wire chol_out_second = chol_sm_second[SUM_DEPTH];
-  wire chol_out_full = chol_out_v && chol_out_first && (chol_out_kind != KIND_BACK);
-  wire chol_out_row0 = chol_out_v && (chol_out_kind == KIND_LOAD) && chol_out_first;
-  wire chol_out_diag_next = chol_out_v && chol_out_second && (chol_out_kind != KIND_BACK);
-  wire chol_out_next = chol_out_v && chol_out_first && (chol_out_kind == KIND_BACK);
-  wire chol_out_a_wr = chol_out_v && !chol_out_first && (chol_out_kind != KIND_BACK);
-  wire chol_out_x_wr = chol_out_v && !chol_out_first && (chol_out_kind == KIND_BACK);
-  wire [IDX_W-1:0] chol_out_diag_lane = chol_out_row + 1'b1;
-  // a diagonal is real, its imaginary part goes unused
+  // A GRAM row reaches the adder of unit 0, and the result paths of its
+  // probes, LOAD_GAP cycles sooner than an op granted in the same cycle. It
+  // may go out only if none of them took an op LOAD_GAP cycles before. While a
+  // load runs, unit 0 and the loading probes take no ops, which clears that
+  // history.
+  reg [ENG_W-1:0] chol_rr;
+  wire [ENGINES-1:0] chol_ld_block = chol_ld_active ? chol_ld_owner : {ENGINES{1'b0}};
+  wire [ENGINES-1:0] chol_op_want = chol_op_req & ~chol_ld_block;
+  wire [ENG_W:0] chol_pick0 = pick_engine(chol_op_want, chol_op_urgent, chol_rr);
+  wire chol_grant0 = chol_pick0[ENG_W] && !chol_ld_active;
+  wire [ENGINES-1:0] chol_grant0_mask = chol_grant0 ?
+      ({{(ENGINES - 1) {1'b0}}, 1'b1} << chol_pick0[ENG_W-1:0]) : {ENGINES{1'b0}};
+  // the small build has one unit and leaves the second pick unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UST_CWIDE_W-1:0] chol_out_diag_c = pick_lane(chol_sum, chol_out_diag_lane);
+  wire [ENG_W:0] chol_pick1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [UST_WIDE_W-1:0] chol_out_diag = chol_out_diag_c[UST_WIDE_W-1:0];
-  wire [IDX_W-1:0] chol_out_off_lane = chol_out_row + IDX_TWO;
-  wire [UST_CWIDE_W-1:0] chol_out_off = pick_lane(chol_sum, chol_out_off_lane);
+  wire chol_grant1;
+  wire [ENGINES-1:0] chol_grant1_mask;
 
-  // starting diagonals B_ii + mu
-  reg [UST_WIDE_W-1:0] chol_a0[0:UST_L_MAX-1];
-
-  always @(posedge clk) begin
-    if (chol_out_v && chol_out_kind == KIND_LOAD) begin
-      chol_a0[chol_out_addr] <= chol_out_diag;
+  generate
+    if (UNITS > 1) begin : g_second
+      assign chol_pick1 = pick_engine(chol_op_want & ~chol_grant0_mask, chol_op_urgent, chol_rr);
+      assign chol_grant1 = chol_pick1[ENG_W];
+      assign chol_grant1_mask = chol_grant1 ?
+          ({{(ENGINES - 1) {1'b0}}, 1'b1} << chol_pick1[ENG_W-1:0]) : {ENGINES{1'b0}};
+    end else begin : g_single
+      assign chol_pick1 = {(ENG_W + 1) {1'b0}};
+      assign chol_grant1 = 1'b0;
+      assign chol_grant1_mask = {ENGINES{1'b0}};
     end
-  end
-
-  // pivot unit
-  reg [A_W-1:0] chol_vec0;
-  reg [A_W-1:0] chol_vec1;
-  wire chol_piv_r_valid;
-  wire chol_piv_r_fail;
-  wire [UST_WIDE_W-1:0] chol_piv_r;
-
-  ust_chol_pivot u_pivot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .piv_start     (chol_out_row0),
-      .piv_row       (chol_out_row),
-      .piv_diag      (chol_out_diag),
-      .piv_base      (chol_out_diag),
-      .piv_rows      (chol_l),
-      .piv_off_valid (chol_out_full && (chol_out_row + 1'b1 != chol_l)),
-      .piv_off       (chol_out_off),
-      .piv_next_valid(chol_out_diag_next),
-      .piv_next_diag (chol_out_diag),
-      .piv_next_base ((chol_out_kind == KIND_LOAD) ? chol_out_diag : chol_a0[chol_out_addr]),
-      .piv_r_valid   (chol_piv_r_valid),
-      .piv_r_row     (chol_piv_r_row),
-      .piv_r_fail    (chol_piv_r_fail),
-      .piv_r         (chol_piv_r)
-  );
-
-  // 1/u_kk of every pivot, kept for back substitution
-  reg [UST_WIDE_W*UST_L_MAX-1:0] chol_rinv;
-
-  always @(posedge clk) begin
-    if (chol_piv_r_valid) begin
-      chol_rinv[chol_piv_r_row[ROW_ADDR_W-1:0]*UST_WIDE_W+:UST_WIDE_W] <= chol_piv_r;
-    end
-  end
-
-  // pivot test results
-  reg chol_fail_seen;
-  reg [UST_WIDE_W-1:0] chol_min_run;
-  wire chol_new_min = (chol_piv_r_row == {IDX_W{1'b0}}) || (order_key(
-      chol_piv_bdiag
-  ) < order_key(
-      chol_min_run
-  ));
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chol_fail_seen <= 1'b0;
-    end else if (chol_start) begin
-      chol_fail_seen <= 1'b0;
-    end else if (chol_piv_r_valid && chol_piv_r_fail) begin
-      chol_fail_seen <= 1'b1;
+      chol_rr <= {ENG_W{1'b0}};
+    end else if (chol_grant0) begin
+      chol_rr <= next_engine(chol_pick0[ENG_W-1:0]);
     end
   end
 
-  always @(posedge clk) begin
-    if (chol_piv_r_valid && !chol_fail_seen) begin
-      if (chol_new_min) begin
-        chol_min_run <= chol_piv_bdiag;
-      end
-    end
-  end
-
-  // row scaler, pivot rows forward and X rows backward
-  reg chol_bs_v;
-  reg chol_bs_sel;
-  reg [IDX_W-1:0] chol_bs_row;
-  reg [UST_WIDE_W-1:0] chol_bs_r;
-  wire chol_sc_in_v = chol_piv_r_valid || chol_bs_v;
-  wire chol_sc_in_fwd = chol_piv_r_valid;
-  wire [IDX_W-1:0] chol_sc_in_row = chol_piv_r_valid ? chol_piv_r_row : chol_bs_row;
-  wire [A_W-1:0] chol_sc_in_row_data = (chol_piv_r_valid || !chol_bs_sel) ? chol_vec0 : chol_vec1;
-  wire [UST_WIDE_W-1:0] chol_sc_in_r = chol_piv_r_valid ? chol_piv_r : chol_bs_r;
-  wire [A_W-1:0] chol_sc_out;
-
-  ust_chol_scale u_scale (
-      .clk      (clk),
-      .scale_row(chol_sc_in_row_data),
-      .scale_r  (chol_sc_in_r),
-      .scale_y  (chol_sc_out)
-  );
-
-  reg [SCALE_DEPTH:1] chol_sc_v;
-  reg [SCALE_DEPTH:1] chol_sc_fwd;
-  reg [IDX_W-1:0] chol_sc_row[1:SCALE_DEPTH];
+  // grant history for the load
+  reg [ LOAD_GAP:1] chol_unit0_hist;
+  reg [ENGINES-1:0] chol_grant_hist [1:LOAD_GAP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chol_sc_v   <= {SCALE_DEPTH{1'b0}};
-      chol_sc_fwd <= {SCALE_DEPTH{1'b0}};
-      for (stage = 1; stage <= SCALE_DEPTH; stage = stage + 1) begin
-        chol_sc_row[stage] <= {IDX_W{1'b0}};
+      chol_unit0_hist <= {LOAD_GAP{1'b0}};
+      for (stage = 1; stage <= LOAD_GAP; stage = stage + 1) begin
+        chol_grant_hist[stage] <= {ENGINES{1'b0}};
       end
     end else begin
-      chol_sc_v <= {chol_sc_v[SCALE_DEPTH-1:1], chol_sc_in_v};
-      chol_sc_fwd <= {chol_sc_fwd[SCALE_DEPTH-1:1], chol_sc_in_fwd};
-      chol_sc_row[1] <= chol_sc_in_row;
-      for (stage = 2; stage <= SCALE_DEPTH; stage = stage + 1) begin
-        chol_sc_row[stage] <= chol_sc_row[stage-1];
+      chol_unit0_hist <= {chol_unit0_hist[LOAD_GAP-1:1], chol_grant0};
+      chol_grant_hist[1] <= chol_grant0_mask | chol_grant1_mask;
+      for (stage = 2; stage <= LOAD_GAP; stage = stage + 1) begin
+        chol_grant_hist[stage] <= chol_grant_hist[stage-1];
       end
     end
   end
 
-  wire [IDX_W-1:0] chol_sc_out_row = chol_sc_row[SCALE_DEPTH];
-  wire chol_sc_out_piv = chol_sc_v[SCALE_DEPTH] && chol_sc_fwd[SCALE_DEPTH];
-  wire chol_sc_out_x = chol_sc_v[SCALE_DEPTH] && !chol_sc_fwd[SCALE_DEPTH];
-  wire chol_fwd_last = chol_sc_out_piv && (chol_sc_out_row + 1'b1 == chol_l);
+  assign chol_ld_slot_free = !chol_unit0_hist[LOAD_GAP] &&
+      ((chol_grant_hist[LOAD_GAP] & chol_ld_owner) == {ENGINES{1'b0}});
 
-  // lanes at or below a row index, the Y part of a pivot row
-  function [LANES-1:0] lanes_upto;
-    input [IDX_W-1:0] last;
-    integer n;
-    begin
-      for (n = 0; n < LANES; n = n + 1) begin
-        lanes_upto[n] = (n <= last);
-      end
-    end
-  endfunction
-
-  function [A_W-1:0] keep_lanes;
-    input [A_W-1:0] data;
-    input [LANES-1:0] keep;
-    integer n;
-    begin
-      for (n = 0; n < LANES; n = n + 1) begin
-        keep_lanes[n*UST_CWIDE_W+:UST_CWIDE_W] = keep[n] ? data[n*UST_CWIDE_W+:UST_CWIDE_W] :
-            {UST_CWIDE_W{1'b0}};
-      end
-    end
-  endfunction
-
-  // pivot row register, held for the whole step
-  reg [A_W-1:0] chol_pivot_row;
-  reg [IDX_W-1:0] chol_pivot_idx;
-  reg chol_pa_pend;
-  reg chol_px_pend;
-  wire chol_pa_wr;
-  wire chol_px_wr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_pivot_idx <= {IDX_W{1'b0}};
-      chol_pa_pend   <= 1'b0;
-      chol_px_pend   <= 1'b0;
-    end else if (chol_sc_out_piv) begin
-      chol_pivot_idx <= chol_sc_out_row;
-      chol_pa_pend   <= 1'b1;
-      chol_px_pend   <= 1'b1;
-    end else begin
-      if (chol_pa_wr) begin
-        chol_pa_pend <= 1'b0;
-      end
-      if (chol_px_wr) begin
-        chol_px_pend <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (chol_sc_out_piv) begin
-      chol_pivot_row <= chol_sc_out;
-    end
-  end
-
-  // the last lane of a pivot row is never a Y entry
+  // row operation units
+  // the small build has one unit and leaves the second entry unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [A_W-1:0] chol_pivot_keep = keep_lanes(chol_pivot_row, lanes_upto(chol_pivot_idx));
+  wire [1:0] chol_unit_grant = {chol_grant1, chol_grant0};
+  wire [2*ENG_W-1:0] chol_unit_pick = {chol_pick1[ENG_W-1:0], chol_pick0[ENG_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [X_W-1:0] chol_pivot_y = chol_pivot_keep[X_W-1:0];
+  wire [UNITS*A_W-1:0] chol_unit_sum;
+  wire [LANES-1:0] chol_mu_lane = {{(LANES - 1) {1'b0}}, 1'b1} << (chol_ld_row + 1'b1);
 
-  // forward elimination issue
-  reg chol_fwd_on;
-  reg [IDX_W-1:0] chol_fwd_k;
-  reg [IDX_W-1:0] chol_fwd_i;
-  wire chol_fwd_issue = chol_fwd_on && !chol_a_hard[chol_fwd_i[ROW_ADDR_W-1:0]] &&
-      !chol_a_wait[chol_fwd_i[ROW_ADDR_W-1:0]];
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
+      wire [ENG_W-1:0] unit_pick = chol_unit_pick[unit*ENG_W+:ENG_W];
+      reg unit_v_s1;
+      reg [ENG_W-1:0] unit_eng_s1;
+      reg unit_conj_s1;
+      reg [A_W-1:0] unit_vec_s1;
+      reg [UST_CWIDE_W-1:0] unit_mult_s1;
+      // only unit 0 reads its last valid bit, to let a load into the adder
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [OP_DEPTH:1] unit_cm_v;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [ENG_W-1:0] unit_cm_eng[1:OP_DEPTH];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_fwd_on <= 1'b0;
-      chol_fwd_k  <= {IDX_W{1'b0}};
-      chol_fwd_i  <= {IDX_W{1'b0}};
-    end else if (chol_start) begin
-      chol_fwd_on <= 1'b0;
-    end else if (chol_sc_out_piv) begin
-      chol_fwd_k  <= chol_sc_out_row;
-      chol_fwd_i  <= chol_sc_out_row + 1'b1;
-      chol_fwd_on <= !chol_fwd_last;
-    end else if (chol_fwd_issue) begin
-      chol_fwd_i <= chol_fwd_i + 1'b1;
-      if (chol_fwd_i + 1'b1 == chol_l) begin
-        chol_fwd_on <= 1'b0;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          unit_v_s1 <= 1'b0;
+          unit_cm_v <= {OP_DEPTH{1'b0}};
+        end else begin
+          unit_v_s1 <= chol_unit_grant[unit];
+          unit_cm_v <= {unit_cm_v[OP_DEPTH-1:1], unit_v_s1};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (chol_unit_grant[unit]) begin
+          unit_eng_s1  <= unit_pick;
+          unit_conj_s1 <= chol_op_conj[unit_pick];
+          unit_vec_s1  <= chol_op_vec[unit_pick*A_W+:A_W];
+          unit_mult_s1 <= chol_op_mult[unit_pick*UST_CWIDE_W+:UST_CWIDE_W];
+        end
+        unit_cm_eng[1] <= unit_eng_s1;
+        for (stage = 2; stage <= OP_DEPTH; stage = stage + 1) begin
+          unit_cm_eng[stage] <= unit_cm_eng[stage-1];
+        end
+      end
+
+      wire [A_W-1:0] unit_old = chol_sum_old[unit_cm_eng[OP_DEPTH]*A_W+:A_W];
+
+      if (unit == 0) begin : g_load
+        ust_chol_rowop u_rowop (
+            .clk           (clk),
+            .rowop_vec     (unit_vec_s1),
+            .rowop_mult    (unit_mult_s1),
+            .rowop_conj    (unit_conj_s1),
+            .rowop_load    (!unit_cm_v[OP_DEPTH]),
+            .rowop_old     (unit_old),
+            .rowop_load_row(chol_ld_packed),
+            .rowop_mu_lane (chol_mu_lane),
+            .rowop_mu      (chol_mu[first_engine(chol_ld_valid_owner)]),
+            .rowop_sum     (chol_unit_sum[unit*A_W+:A_W])
+        );
+      end else begin : g_plain
+        ust_chol_rowop u_rowop (
+            .clk           (clk),
+            .rowop_vec     (unit_vec_s1),
+            .rowop_mult    (unit_mult_s1),
+            .rowop_conj    (unit_conj_s1),
+            .rowop_load    (1'b0),
+            .rowop_old     (unit_old),
+            .rowop_load_row({A_W{1'b0}}),
+            .rowop_mu_lane ({LANES{1'b0}}),
+            .rowop_mu      (UST_WIDE_ZERO),
+            .rowop_sum     (chol_unit_sum[unit*A_W+:A_W])
+        );
       end
     end
-  end
+  endgenerate
 
-  // target i of pivot k changes Y lanes 0..k and A lanes i+1..L
-  wire [LANES-1:0] chol_fwd_keep = lanes_upto(
-      chol_fwd_k
-  ) | (lanes_upto(
-      chol_l
-  ) & ~lanes_upto(
-      chol_fwd_i
-  ));
-  wire [IDX_W-1:0] chol_fwd_mult_lane = chol_fwd_i + 1'b1;
-
-  // back substitution multipliers, fetched ahead of the ops
-  wire [3:0] chol_pf_count;
-  wire [UST_CWIDE_W-1:0] chol_pf_mult;
-  wire chol_pf_push;
-  wire [UST_CWIDE_W-1:0] chol_pf_scaled;
-  wire chol_pf_pop;
-  wire chol_pf_start = chol_piv_r_valid && (chol_piv_r_row + 1'b1 == chol_l) &&
-      (chol_piv_r_row != {IDX_W{1'b0}});
-
-  ust_chol_fetch u_fetch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fetch_start  (chol_pf_start),
-      .fetch_top    (chol_piv_r_row),
-      .fetch_blocked(chol_a_rd_op),
-      .fetch_busy   (chol_a_busy),
-      .fetch_rd_en  (chol_pf_issue),
-      .fetch_rd_addr(chol_pf_row),
-      .fetch_rd_data(chol_a_rd_data),
-      .fetch_rinv   (chol_rinv),
-      .fetch_pop    (chol_pf_pop),
-      .fetch_count  (chol_pf_count),
-      .fetch_mult   (chol_pf_mult),
-      .fetch_push   (chol_pf_push),
-      .fetch_value  (chol_pf_scaled)
-  );
-
-  // back substitution issue, z_s in one vector register and z_(s-1) landing in the other
-  reg chol_bk_on;
-  reg [IDX_W-1:0] chol_bk_s;
-  reg [IDX_W-1:0] chol_bk_i;
-  reg chol_bk_sel;
-  reg chol_bk_next;
-  wire chol_bk_ready = (chol_pf_count != 4'd0);
-
-  // The next step starts in the cycle its vector lands once the current one
-  // has issued its last target, taking the vector straight from the adder.
-  wire chol_bk_switch = !chol_bk_on && (chol_bk_next || chol_out_next);
-  wire chol_bk_fresh = chol_bk_switch && chol_out_next;
-  wire [IDX_W-1:0] chol_bk_eff_s = chol_bk_switch ? chol_bk_s - 1'b1 : chol_bk_s;
-  wire [IDX_W-1:0] chol_bk_eff_i = chol_bk_switch ? chol_bk_s - IDX_TWO : chol_bk_i;
-  wire chol_bk_eff_on = chol_bk_switch ? (chol_bk_s != IDX_ONE) : chol_bk_on;
-  wire chol_bk_eff_sel = chol_bk_switch ? !chol_bk_sel : chol_bk_sel;
-  wire chol_bk_issue = chol_bk_eff_on && chol_bk_ready && !chol_fwd_on &&
-      !chol_x_hard[chol_bk_eff_i[ROW_ADDR_W-1:0]] && !chol_x_wait[chol_bk_eff_i[ROW_ADDR_W-1:0]];
-
-  assign chol_pf_pop = chol_bk_issue;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_bk_on <= 1'b0;
-      chol_bk_s <= {IDX_W{1'b0}};
-      chol_bk_i <= {IDX_W{1'b0}};
-      chol_bk_sel <= 1'b0;
-      chol_bk_next <= 1'b0;
-    end else if (chol_start) begin
-      chol_bk_on   <= 1'b0;
-      chol_bk_next <= 1'b0;
-    end else if (chol_fwd_last) begin
-      chol_bk_on <= (chol_sc_out_row != {IDX_W{1'b0}});
-      chol_bk_s <= chol_sc_out_row;
-      chol_bk_i <= chol_sc_out_row - 1'b1;
-      chol_bk_sel <= 1'b0;
-      chol_bk_next <= 1'b0;
-    end else begin
-      chol_bk_s <= chol_bk_eff_s;
-      chol_bk_sel <= chol_bk_eff_sel;
-      chol_bk_next <= !chol_bk_switch && (chol_bk_next || chol_out_next);
-      if (chol_bk_issue) begin
-        chol_bk_i  <= chol_bk_eff_i - 1'b1;
-        chol_bk_on <= (chol_bk_eff_i != {IDX_W{1'b0}});
-      end else begin
-        chol_bk_i  <= chol_bk_eff_i;
-        chol_bk_on <= chol_bk_eff_on;
-      end
-    end
-  end
-
-  // vector registers: the unscaled pivot row forward, z rows backward
-  always @(posedge clk) begin
-    if (chol_out_full) begin
-      chol_vec0 <= chol_sum;
-    end else if (chol_fwd_last) begin
-      chol_vec0 <= keep_lanes(chol_sc_out, lanes_upto(chol_sc_out_row));
-    end else if (chol_out_next && chol_bk_sel) begin
-      chol_vec0 <= chol_sum;
-    end
-    if (chol_out_next && !chol_bk_sel) begin
-      chol_vec1 <= chol_sum;
-    end
-  end
-
-  // scale request for x_s, the cycle after z_s lands
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_bs_v <= 1'b0;
-    end else begin
-      chol_bs_v <= chol_fwd_last || chol_out_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (chol_fwd_last) begin
-      chol_bs_sel <= 1'b0;
-      chol_bs_row <= chol_sc_out_row;
-      chol_bs_r   <= chol_rinv[chol_sc_out_row[ROW_ADDR_W-1:0]*UST_WIDE_W+:UST_WIDE_W];
-    end else if (chol_out_next) begin
-      chol_bs_sel <= !chol_bk_sel;
-      chol_bs_row <= chol_out_row;
-      chol_bs_r   <= chol_rinv[chol_out_addr*UST_WIDE_W+:UST_WIDE_W];
-    end
-  end
-
-  // op select
-  wire [A_W-1:0] chol_bk_vec = chol_bk_fresh ? chol_sum : (chol_bk_eff_sel ? chol_vec1 : chol_vec0);
-
-  assign chol_op_issue = chol_fwd_issue || chol_bk_issue;
-  assign chol_op_kind = chol_fwd_issue ? KIND_FWD : KIND_BACK;
-  assign chol_op_row = chol_fwd_issue ? chol_fwd_i : chol_bk_eff_i;
-  assign chol_op_first = chol_fwd_issue ? (chol_fwd_i == chol_fwd_k + 1'b1) :
-      (chol_bk_eff_i + 1'b1 == chol_bk_eff_s);
-  assign chol_op_second = chol_fwd_issue && (chol_fwd_i == chol_fwd_k + IDX_TWO);
-  assign chol_op_vec = chol_fwd_issue ? keep_lanes(
-      chol_pivot_row, chol_fwd_keep
-  ) : keep_lanes(
-      chol_bk_vec, lanes_upto(chol_l - 1'b1)
-  );
-  assign chol_op_mult = chol_fwd_issue ? pick_lane(
-      chol_pivot_row, chol_fwd_mult_lane
-  ) : chol_pf_mult;
-
-  // finished X rows
-  reg [X_W-1:0] chol_x_hold;
-  reg [ROW_ADDR_W-1:0] chol_xh_row;
-  reg chol_xh_pend;
-  reg [IDX_W-1:0] chol_x_made;
-  wire chol_xh_wr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_xh_row  <= {ROW_ADDR_W{1'b0}};
-      chol_xh_pend <= 1'b0;
-      chol_x_made  <= {IDX_W{1'b0}};
-    end else if (chol_start) begin
-      chol_x_made <= {IDX_W{1'b0}};
-    end else if (chol_sc_out_x) begin
-      chol_xh_row  <= chol_sc_out_row[ROW_ADDR_W-1:0];
-      chol_xh_pend <= 1'b1;
-      chol_x_made  <= chol_x_made + 1'b1;
-    end else if (chol_xh_wr) begin
-      chol_xh_pend <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (chol_sc_out_x) begin
-      chol_x_hold <= chol_sc_out[X_W-1:0];
-    end
-  end
-
-  // write ports, updates first
-  wire chol_a_wr_en = chol_out_a_wr || chol_pa_pend;
-  wire [ROW_ADDR_W-1:0] chol_a_wr_addr = chol_out_a_wr ? chol_out_addr : chol_pivot_idx[ROW_ADDR_W-1:0];
-  wire [A_W-1:0] chol_a_wr_data = chol_out_a_wr ? chol_sum : chol_pivot_row;
-  wire chol_x_wr_en = chol_out_x_wr || chol_px_pend || chol_xh_pend;
-  wire [ROW_ADDR_W-1:0] chol_x_wr_addr = chol_out_x_wr ? chol_out_addr :
-      (chol_px_pend ? chol_pivot_idx[ROW_ADDR_W-1:0] : chol_xh_row);
-  wire [X_W-1:0] chol_x_wr_data = chol_out_x_wr ? chol_sum[X_W-1:0] :
-      (chol_px_pend ? chol_pivot_y : chol_x_hold);
-
-  assign chol_pa_wr = chol_pa_pend && !chol_out_a_wr;
-  assign chol_px_wr = chol_px_pend && !chol_out_x_wr;
-  assign chol_xh_wr = chol_xh_pend && !chol_out_x_wr && !chol_px_pend;
-
-  // scoreboard events
-  ust_chol_board u_board_a (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .board_rmw       (chol_fwd_issue && !chol_op_first),
-      .board_rmw_row   (chol_fwd_i),
-      .board_land      (chol_out_a_wr && chol_out_kind == KIND_FWD),
-      .board_land_row  (chol_out_row),
-      .board_hold_a    (chol_ld_issue),
-      .board_hold_a_row(chol_ld_next),
-      .board_hold_b    (chol_fwd_issue && chol_op_first),
-      .board_hold_b_row(chol_fwd_i),
-      .board_free_a    (chol_out_a_wr && chol_out_kind == KIND_LOAD),
-      .board_free_a_row(chol_out_row),
-      .board_free_b    (chol_pa_wr),
-      .board_free_b_row(chol_pivot_idx),
-      .board_busy      (chol_a_busy),
-      .board_hard      (chol_a_hard),
-      .board_wait      (chol_a_wait)
-  );
-
-  ust_chol_board u_board_x (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .board_rmw       (chol_bk_issue && !chol_op_first),
-      .board_rmw_row   (chol_bk_eff_i),
-      .board_land      (chol_out_x_wr),
-      .board_land_row  (chol_out_row),
-      .board_hold_a    (chol_bk_issue && chol_op_first),
-      .board_hold_a_row(chol_bk_eff_i),
-      .board_hold_b    (chol_sc_out_piv || chol_sc_out_x),
-      .board_hold_b_row(chol_sc_out_row),
-      .board_free_a    (chol_px_wr),
-      .board_free_a_row(chol_pivot_idx),
-      .board_free_b    (chol_xh_wr),
-      .board_free_b_row({{(IDX_W - ROW_ADDR_W) {1'b0}}, chol_xh_row}),
-      .board_busy      (chol_x_busy),
-      .board_hard      (chol_x_hard),
-      .board_wait      (chol_x_wait)
-  );
-
-  ust_chol_slots u_slots (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slot_active   (chol_slot),
-      .slot_a_wr_en  (chol_a_wr_en),
-      .slot_a_wr_addr(chol_a_wr_addr),
-      .slot_a_wr_data(chol_a_wr_data),
-      .slot_a_rd_en  (chol_a_rd_en),
-      .slot_a_rd_addr(chol_a_rd_addr),
-      .slot_a_rd_data(chol_a_rd_data),
-      .slot_x_wr_en  (chol_x_wr_en),
-      .slot_x_wr_addr(chol_x_wr_addr),
-      .slot_x_wr_data(chol_x_wr_data),
-      .slot_x_rd_en  (chol_x_rd_en),
-      .slot_x_rd_addr(chol_x_rd_addr),
-      .slot_x_rd_data(chol_x_rd_data),
-      .pwr_x_slot    (pwr_x_slot),
-      .mac_x_req     (mac_x_req),
-      .mac_x_row     (mac_x_row),
-      .mac_x_col     (mac_x_col),
-      .chol_x_data   (chol_x_data)
-  );
-
-  // norms and diagonal sums
-  wire chol_norm_y_busy;
-  wire chol_norm_x_busy;
-  wire chol_norm_done;
-  wire [UST_WIDE_W-1:0] chol_norm_dnorm;
-  wire [UST_WIDE_W-1:0] chol_norm_ynorm;
-  wire [UST_WIDE_W-1:0] chol_norm_xnorm;
-  wire [UST_WIDE_W-1:0] chol_norm_trace;
-
-  ust_chol_norm u_norm (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .norm_clear      (chol_start),
-      .norm_rows       (chol_l),
-      .norm_d_valid    (chol_ld_arrive),
-      .norm_d_data     (user_d_data),
-      .norm_trace_valid(chol_ld_arrive),
-      .norm_trace_in   (chol_ld_bdiag),
-      .norm_y_start    (chol_sc_out_piv),
-      .norm_y_count    (chol_sc_out_row + 1'b1),
-      .norm_y_row      (chol_pivot_row[X_W-1:0]),
-      .norm_y_busy     (chol_norm_y_busy),
-      .norm_x_start    (chol_sc_out_x),
-      .norm_x_count    (chol_l),
-      .norm_x_row      (chol_x_hold),
-      .norm_x_busy     (chol_norm_x_busy),
-      .norm_done       (chol_norm_done),
-      .norm_dnorm      (chol_norm_dnorm),
-      .norm_ynorm      (chol_norm_ynorm),
-      .norm_xnorm      (chol_norm_xnorm),
-      .norm_trace      (chol_norm_trace)
-  );
-
-  // saturation anywhere in the probe
-  reg chol_sat_seen;
-  reg [LANES-1:0] chol_sum_sat;
-  reg [LANES-1:0] chol_sc_sat;
-  integer part;
+  // Every probe of a load takes unit 0's row with its own B_ii + mu on the
+  // diagonal lane, from an adder of its own.
+  reg [SUM_DEPTH:1] chol_dg_v[0:ENGINES-1];
+  reg [IDX_W-1:0] chol_dg_lane[1:SUM_DEPTH];
+  wire [IDX_W-1:0] chol_ld_lane = chol_ld_row + 1'b1;
+  reg [UST_CWIDE_W-1:0] chol_ld_diag_in;
+  wire [ENGINES*A_W-1:0] chol_eng_sum0;
 
   always @(*) begin
-    for (part = 0; part < LANES; part = part + 1) begin
-      chol_sum_sat[part] = is_sat(exp_of(chol_sum[part*UST_CWIDE_W+:UST_WIDE_W])) ||
-          is_sat(exp_of(chol_sum[part*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]));
-      chol_sc_sat[part] = is_sat(exp_of(chol_sc_out[part*UST_CWIDE_W+:UST_WIDE_W])) ||
-          is_sat(exp_of(chol_sc_out[part*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]));
+    chol_ld_diag_in = {UST_CWIDE_W{1'b0}};
+    for (scan = 0; scan < LANES; scan = scan + 1) begin
+      if (chol_ld_lane == scan[IDX_W-1:0]) begin
+        chol_ld_diag_in = chol_ld_packed[scan*UST_CWIDE_W+:UST_CWIDE_W];
+      end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_sat_seen <= 1'b0;
-    end else if (chol_start) begin
-      chol_sat_seen <= 1'b0;
-    end else if ((chol_out_v && |chol_sum_sat) || (chol_sc_v[SCALE_DEPTH] && |chol_sc_sat) ||
-                 (chol_piv_r_valid && is_sat(
-            exp_of(chol_piv_r)
-        )) || (chol_pf_push && (is_sat(
-            exp_of(chol_pf_scaled[UST_WIDE_W-1:0])
-        ) || is_sat(
-            exp_of(chol_pf_scaled[UST_CWIDE_W-1:UST_WIDE_W])
-        )))) begin
-      chol_sat_seen <= 1'b1;
+  always @(posedge clk) begin
+    chol_dg_lane[1] <= chol_ld_lane;
+    for (stage = 2; stage <= SUM_DEPTH; stage = stage + 1) begin
+      chol_dg_lane[stage] <= chol_dg_lane[stage-1];
     end
   end
 
-  // completion
-  assign chol_finish = chol_busy && (chol_x_made == chol_l) && !chol_xh_pend && !chol_pa_pend &&
-      !chol_px_pend && !chol_norm_x_busy && chol_norm_done && !chol_norm_y_busy &&
-      (chol_a_busy == {UST_L_MAX{1'b0}}) && (chol_x_busy == {UST_L_MAX{1'b0}});
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_diag
+      wire [UST_CWIDE_W-1:0] diag_sum;
+      reg [A_W-1:0] diag_row;
+      integer lane;
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chol_dg_v[engine] <= {SUM_DEPTH{1'b0}};
+        end else begin
+          chol_dg_v[engine] <= {
+            chol_dg_v[engine][SUM_DEPTH-1:1], chol_ld_valid && chol_ld_valid_owner[engine]
+          };
+        end
+      end
+
+      ust_cadd u_diag (
+          .clk(clk),
+          .a  (chol_ld_diag_in),
+          .b  ({UST_WIDE_ZERO, chol_mu[engine]}),
+          .y  (diag_sum)
+      );
+
+      always @(*) begin
+        diag_row = chol_unit_sum[A_W-1:0];
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (chol_dg_v[engine][SUM_DEPTH] && (chol_dg_lane[SUM_DEPTH] == lane[IDX_W-1:0])) begin
+            diag_row[lane*UST_CWIDE_W+:UST_CWIDE_W] = diag_sum;
+          end
+        end
+      end
+
+      assign chol_eng_sum0[engine*A_W+:A_W] = diag_row;
+    end
+  endgenerate
+
+  // probe engines
+  wire [ENGINES-1:0] chol_a_rd_en;
+  wire [ENGINES*ROW_ADDR_W-1:0] chol_a_rd_addr;
+  wire [ENGINES*A_W-1:0] chol_a_rd_data;
+  wire [ENGINES-1:0] chol_a_wr_en;
+  wire [ENGINES*ROW_ADDR_W-1:0] chol_a_wr_addr;
+  wire [ENGINES*A_W-1:0] chol_a_wr_data;
+  wire [ENGINES-1:0] chol_x_rd_en;
+  wire [ENGINES*ROW_ADDR_W-1:0] chol_x_rd_addr;
+  wire [ENGINES*X_W-1:0] chol_x_rd_data;
+  wire [ENGINES-1:0] chol_x_wr_en;
+  wire [ENGINES*ROW_ADDR_W-1:0] chol_x_wr_addr;
+  wire [ENGINES*X_W-1:0] chol_x_wr_data;
+  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_ynorm;
+  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_xnorm;
+  wire [ENGINES-1:0] chol_eng_infeasible;
+  wire [ENGINES-1:0] chol_eng_pivot_fail;
+  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_min_diag;
+  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_trace;
+  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_max_diag;
+  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_dnorm;
+  reg [ENG_W-1:0] chol_retire_pick;
+  wire chol_retire;
+
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      localparam [ENG_W-1:0] ENGINE = engine;
+      wire [UNITS*A_W-1:0] engine_sum;
+
+      if (UNITS > 1) begin : g_sums
+        assign engine_sum = {chol_unit_sum[UNITS*A_W-1:A_W], chol_eng_sum0[engine*A_W+:A_W]};
+      end else begin : g_sum
+        assign engine_sum = chol_eng_sum0[engine*A_W+:A_W];
+      end
+
+      ust_chol_engine u_engine (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .eng_start        (chol_start && (chol_free == ENGINE)),
+          .eng_rows         (ctl_job_l[IDX_W-1:0]),
+          .eng_busy         (chol_busy[engine]),
+          .eng_ld_issue     (chol_ld_issue && chol_ld_owner[engine]),
+          .eng_ld_next      (chol_ld_next),
+          .eng_ld_arrive    (chol_ld_arrive && chol_ld_arrive_owner[engine]),
+          .eng_ld_arrive_row(chol_ld_arrive_row),
+          .eng_ld_bdiag     (chol_ld_bdiag),
+          .eng_ld_valid     (chol_ld_valid && chol_ld_valid_owner[engine]),
+          .eng_ld_row       (chol_ld_row),
+          .eng_d_data       (user_d_data),
+          .eng_a_busy       (chol_a_busy[engine*UST_L_MAX+:UST_L_MAX]),
+          .eng_op_req       (chol_op_req[engine]),
+          .eng_op_urgent    (chol_op_urgent[engine]),
+          .eng_op_conj      (chol_op_conj[engine]),
+          .eng_op_vec       (chol_op_vec[engine*A_W+:A_W]),
+          .eng_op_mult      (chol_op_mult[engine*UST_CWIDE_W+:UST_CWIDE_W]),
+          .eng_op_grant     (chol_grant0_mask[engine] || chol_grant1_mask[engine]),
+          .eng_op_unit      (chol_grant1_mask[engine]),
+          .eng_unit_sum     (engine_sum),
+          .eng_sum_old      (chol_sum_old[engine*A_W+:A_W]),
+          .eng_a_rd_en      (chol_a_rd_en[engine]),
+          .eng_a_rd_addr    (chol_a_rd_addr[engine*ROW_ADDR_W+:ROW_ADDR_W]),
+          .eng_a_rd_data    (chol_a_rd_data[engine*A_W+:A_W]),
+          .eng_a_wr_en      (chol_a_wr_en[engine]),
+          .eng_a_wr_addr    (chol_a_wr_addr[engine*ROW_ADDR_W+:ROW_ADDR_W]),
+          .eng_a_wr_data    (chol_a_wr_data[engine*A_W+:A_W]),
+          .eng_x_rd_en      (chol_x_rd_en[engine]),
+          .eng_x_rd_addr    (chol_x_rd_addr[engine*ROW_ADDR_W+:ROW_ADDR_W]),
+          .eng_x_rd_data    (chol_x_rd_data[engine*X_W+:X_W]),
+          .eng_x_wr_en      (chol_x_wr_en[engine]),
+          .eng_x_wr_addr    (chol_x_wr_addr[engine*ROW_ADDR_W+:ROW_ADDR_W]),
+          .eng_x_wr_data    (chol_x_wr_data[engine*X_W+:X_W]),
+          .eng_finish       (chol_finish[engine]),
+          .eng_retire       (chol_retire && (chol_retire_pick == ENGINE)),
+          .eng_ynorm        (chol_eng_ynorm[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_xnorm        (chol_eng_xnorm[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_infeasible   (chol_eng_infeasible[engine]),
+          .eng_pivot_fail   (chol_eng_pivot_fail[engine]),
+          .eng_min_diag     (chol_eng_min_diag[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_trace        (chol_eng_trace[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_max_diag     (chol_eng_max_diag[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_dnorm        (chol_eng_dnorm[engine*UST_WIDE_W+:UST_WIDE_W])
+      );
+    end
+  endgenerate
+
+  // slot storage
+  wire [ENGINES*UST_SLOT_W-1:0] chol_slot_flat;
+
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_slot_of
+      assign chol_slot_flat[engine*UST_SLOT_W+:UST_SLOT_W] = chol_slot[engine];
+    end
+  endgenerate
+
+  ust_chol_slots u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_owner_busy(chol_busy),
+      .slot_owner     (chol_slot_flat),
+      .slot_a_wr_en   (chol_a_wr_en),
+      .slot_a_wr_addr (chol_a_wr_addr),
+      .slot_a_wr_data (chol_a_wr_data),
+      .slot_a_rd_en   (chol_a_rd_en),
+      .slot_a_rd_addr (chol_a_rd_addr),
+      .slot_a_rd_data (chol_a_rd_data),
+      .slot_x_wr_en   (chol_x_wr_en),
+      .slot_x_wr_addr (chol_x_wr_addr),
+      .slot_x_wr_data (chol_x_wr_data),
+      .slot_x_rd_en   (chol_x_rd_en),
+      .slot_x_rd_addr (chol_x_rd_addr),
+      .slot_x_rd_data (chol_x_rd_data),
+      .pwr_x_slot     (pwr_x_slot),
+      .mac_x_req      (mac_x_req),
+      .mac_x_row      (mac_x_row),
+      .mac_x_col      (mac_x_col),
+      .chol_x_data    (chol_x_data)
+  );
+
+  // completion, one probe a cycle
+  always @(*) begin
+    chol_retire_pick = {ENG_W{1'b0}};
+    for (scan = ENGINES - 1; scan >= 0; scan = scan - 1) begin
+      if (chol_finish[scan]) begin
+        chol_retire_pick = scan[ENG_W-1:0];
+      end
+    end
+  end
+
+  // a done pulse is followed by a quiet cycle, so the results hold for two
   reg chol_done;
   reg [UST_SLOT_W-1:0] chol_done_slot;
   reg [UST_WIDE_W-1:0] chol_ynorm;
@@ -917,6 +617,8 @@ module ust_chol (
   reg [UST_WIDE_W-1:0] chol_trace;
   reg [UST_WIDE_W-1:0] chol_max_diag;
   reg [UST_WIDE_W-1:0] chol_dnorm;
+
+  assign chol_retire = (chol_finish != {ENGINES{1'b0}}) && !chol_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -931,21 +633,17 @@ module ust_chol (
       chol_max_diag <= UST_WIDE_ZERO;
       chol_dnorm <= UST_WIDE_ZERO;
     end else begin
-      chol_done <= chol_finish;
-      if (chol_finish) begin
-        chol_done_slot <= chol_slot;
-        chol_ynorm <= chol_norm_ynorm;
-        chol_xnorm <= chol_norm_xnorm;
-        chol_infeasible <= chol_fail_seen || chol_sat_seen || is_sat(
-            exp_of(chol_norm_ynorm)
-        ) || is_sat(
-            exp_of(chol_norm_xnorm)
-        );
-        chol_pivot_fail <= chol_fail_seen;
-        chol_min_diag <= chol_min_run;
-        chol_trace <= chol_norm_trace;
-        chol_max_diag <= chol_max_run;
-        chol_dnorm <= chol_norm_dnorm;
+      chol_done <= chol_retire;
+      if (chol_retire) begin
+        chol_done_slot <= chol_slot[chol_retire_pick];
+        chol_ynorm <= chol_eng_ynorm[chol_retire_pick*UST_WIDE_W+:UST_WIDE_W];
+        chol_xnorm <= chol_eng_xnorm[chol_retire_pick*UST_WIDE_W+:UST_WIDE_W];
+        chol_infeasible <= chol_eng_infeasible[chol_retire_pick];
+        chol_pivot_fail <= chol_eng_pivot_fail[chol_retire_pick];
+        chol_min_diag <= chol_eng_min_diag[chol_retire_pick*UST_WIDE_W+:UST_WIDE_W];
+        chol_trace <= chol_eng_trace[chol_retire_pick*UST_WIDE_W+:UST_WIDE_W];
+        chol_max_diag <= chol_eng_max_diag[chol_retire_pick*UST_WIDE_W+:UST_WIDE_W];
+        chol_dnorm <= chol_eng_dnorm[chol_retire_pick*UST_WIDE_W+:UST_WIDE_W];
       end
     end
   end

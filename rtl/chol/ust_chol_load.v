@@ -2,8 +2,12 @@ module ust_chol_load (
     clk,
     rst_n,
     load_start,
+    load_owner_in,
     load_rows,
+    load_pack_rows,
     load_busy,
+    load_slot_free,
+    load_active,
     ctl_layer_user,
     ctl_user_layer0,
     chol_mem_req,
@@ -18,14 +22,15 @@ module ust_chol_load (
     user_d_data,
     load_issue,
     load_next,
+    load_owner,
     load_arrive,
+    load_arrive_row,
+    load_arrive_owner,
     load_bdiag,
     load_valid,
+    load_valid_owner,
     load_row,
-    load_packed,
-    load_max,
-    load_diag_row,
-    load_diag
+    load_packed
 );
 
   // the shared constants are mostly unused here
@@ -40,14 +45,18 @@ module ust_chol_load (
   localparam LANES = UST_L_MAX + 1;
   localparam A_W = LANES * UST_CWIDE_W;
   localparam D_W = 2 * UST_CWIDE_W;
-  localparam SIGN_BIT = UST_WIDE_W - 1;
-  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  // owners, one bit per probe engine
+  localparam OWNER_W = 3;
 
   input clk;
   input rst_n;
   input load_start;
+  input [OWNER_W-1:0] load_owner_in;
   input [IDX_W-1:0] load_rows;
+  input [IDX_W-1:0] load_pack_rows;
   input [UST_L_MAX-1:0] load_busy;
+  input load_slot_free;
+  output load_active;
   input [UST_USER_W*UST_L_MAX-1:0] ctl_layer_user;
   // a first layer is below 16, so its top bits go unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -65,34 +74,23 @@ module ust_chol_load (
   input [D_W-1:0] user_d_data;
   output load_issue;
   output [IDX_W-1:0] load_next;
+  output [OWNER_W-1:0] load_owner;
   output load_arrive;
+  output [IDX_W-1:0] load_arrive_row;
+  output [OWNER_W-1:0] load_arrive_owner;
   output [UST_WIDE_W-1:0] load_bdiag;
   output load_valid;
+  output [OWNER_W-1:0] load_valid_owner;
   output [IDX_W-1:0] load_row;
   output [A_W-1:0] load_packed;
-  output [UST_WIDE_W-1:0] load_max;
-  input [ROW_ADDR_W-1:0] load_diag_row;
-  output [UST_WIDE_W-1:0] load_diag;
 
   genvar lane;
-
-  // ordered key of a wide value, every zero maps to the same key
-  function [UST_WIDE_W-1:0] order_key;
-    input [UST_WIDE_W-1:0] value;
-    begin
-      if (value[SIGN_BIT-1:EXP_LSB] == {UST_EXP_W{1'b0}}) begin
-        order_key = {1'b1, {(UST_WIDE_W - 1) {1'b0}}};
-      end else if (value[SIGN_BIT]) begin
-        order_key = ~value;
-      end else begin
-        order_key = {1'b1, value[SIGN_BIT-1:0]};
-      end
-    end
-  endfunction
 
   // requests, one row of B and D a cycle
   reg load_on;
   reg [IDX_W-1:0] load_next;
+  reg [IDX_W-1:0] load_count;
+  reg [OWNER_W-1:0] load_owner;
   wire [ROW_ADDR_W-1:0] load_addr = load_next[ROW_ADDR_W-1:0];
   wire [UST_USER_W-1:0] load_user = ctl_layer_user[load_addr*UST_USER_W+:UST_USER_W];
 
@@ -109,18 +107,23 @@ module ust_chol_load (
     end
   end
 
-  assign load_issue = load_on && !load_busy[load_addr];
+  assign load_issue  = load_on && load_slot_free && !load_busy[load_addr];
+  assign load_active = load_on;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_on   <= 1'b0;
+      load_on <= 1'b0;
       load_next <= {IDX_W{1'b0}};
+      load_count <= {IDX_W{1'b0}};
+      load_owner <= {OWNER_W{1'b0}};
     end else if (load_start) begin
-      load_on   <= 1'b1;
+      load_on <= 1'b1;
       load_next <= {IDX_W{1'b0}};
+      load_count <= load_rows;
+      load_owner <= load_owner_in;
     end else if (load_issue) begin
       load_next <= load_next + 1'b1;
-      if (load_next + 1'b1 == load_rows) begin
+      if (load_next + 1'b1 == load_count) begin
         load_on <= 1'b0;
       end
     end
@@ -142,6 +145,8 @@ module ust_chol_load (
   reg [IDX_W-1:0] load_row_q2;
   reg [IDX_W-1:0] load_first_q1;
   reg [IDX_W-1:0] load_first_q2;
+  reg [OWNER_W-1:0] load_owner_q1;
+  reg [OWNER_W-1:0] load_owner_q2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,11 +161,15 @@ module ust_chol_load (
   always @(posedge clk) begin
     load_row_q1   <= load_next;
     load_first_q1 <= load_layer0;
+    load_owner_q1 <= load_owner;
     load_row_q2   <= load_row_q1;
     load_first_q2 <= load_first_q1;
+    load_owner_q2 <= load_owner_q1;
   end
 
   assign load_arrive = load_v_q2;
+  assign load_arrive_row = load_row_q2;
+  assign load_arrive_owner = load_owner_q2;
 
   // Pack row i as Y columns 0..i on lanes 0..i and A columns i..L-1 on lanes
   // i+1..L, so a pivot row and its targets line up lane by lane.
@@ -183,12 +192,13 @@ module ust_chol_load (
       // lane 0 always holds a Y entry
       /* verilator lint_off UNSIGNED */
       assign load_pack[lane*UST_CWIDE_W+:UST_CWIDE_W] = (LANE <= load_row_q2) ? load_y :
-          ((LANE <= load_rows) ? load_gram : {UST_CWIDE_W{1'b0}});
+          ((LANE <= load_pack_rows) ? load_gram : {UST_CWIDE_W{1'b0}});
       /* verilator lint_on UNSIGNED */
     end
   endgenerate
 
   reg load_valid;
+  reg [OWNER_W-1:0] load_valid_owner;
   reg [IDX_W-1:0] load_row;
   reg [A_W-1:0] load_packed;
 
@@ -202,31 +212,13 @@ module ust_chol_load (
 
   always @(posedge clk) begin
     load_row <= load_row_q2;
+    load_valid_owner <= load_owner_q2;
     if (load_v_q2) begin
       load_packed <= load_pack;
     end
   end
 
   // diagonal of B
-  reg [UST_WIDE_W-1:0] load_bdiags[0:UST_L_MAX-1];
-  reg [UST_WIDE_W-1:0] load_max;
-  wire load_new_max = (load_row_q2 == {IDX_W{1'b0}}) || (order_key(
-      load_bdiag
-  ) > order_key(
-      load_max
-  ));
-
   assign load_bdiag = mem_chol_mem_rdata[load_row_q2[ROW_ADDR_W-1:0]*UST_CWIDE_W+:UST_WIDE_W];
-
-  always @(posedge clk) begin
-    if (load_v_q2) begin
-      load_bdiags[load_row_q2[ROW_ADDR_W-1:0]] <= load_bdiag;
-      if (load_new_max) begin
-        load_max <= load_bdiag;
-      end
-    end
-  end
-
-  assign load_diag = load_bdiags[load_diag_row];
 
 endmodule

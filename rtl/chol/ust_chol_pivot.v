@@ -1,6 +1,7 @@
 module ust_chol_pivot (
     clk,
     rst_n,
+    piv_clear,
     piv_start,
     piv_row,
     piv_diag,
@@ -29,10 +30,12 @@ module ust_chol_pivot (
   localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
   localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
   localparam [UST_EXP_W-1:0] REL_SHIFT = 14;
-  localparam CHAIN = 2 * UST_MUL_LAT + UST_ADD_LAT;
+  localparam OFF_DEPTH = UST_MUL_LAT + UST_ADD_LAT;
+  localparam DROP_DEPTH = UST_MUL_LAT + UST_ADD_LAT;
 
   input clk;
   input rst_n;
+  input piv_clear;
   input piv_start;
   input [IDX_W-1:0] piv_row;
   input [UST_WIDE_W-1:0] piv_diag;
@@ -47,6 +50,8 @@ module ust_chol_pivot (
   output [IDX_W-1:0] piv_r_row;
   output piv_r_fail;
   output [UST_WIDE_W-1:0] piv_r;
+
+  integer stage;
 
   // ordered key of a wide value, every zero maps to the same key
   function [UST_WIDE_W-1:0] order_key;
@@ -64,17 +69,17 @@ module ust_chol_pivot (
 
   // Rows after the first take their diagonal from a scalar update,
   // e - |a'|^2 r^2 with a' the pivot row's next element unscaled and e the
-  // next row's diagonal after the step before. It runs beside the row
-  // update, so the loop from one pivot to the next is the reciprocal square
-  // root, two multiplies and an add.
+  // next row's diagonal after the step before. Each of r^2, |a'|^2 and e is
+  // held until all three are in, because under interleaving the row updates
+  // that deliver a' and e can land after r.
   wire piv_chain_start;
   wire [IDX_W-1:0] piv_chain_row;
   wire [UST_WIDE_W-1:0] piv_chain_diag;
-  reg [UST_WIDE_W-1:0] piv_next_base_r;
+  wire [UST_WIDE_W-1:0] piv_chain_base;
   wire piv_go = piv_start || piv_chain_start;
   wire [IDX_W-1:0] piv_go_row = piv_start ? piv_row : piv_chain_row;
   wire [UST_WIDE_W-1:0] piv_go_diag = piv_start ? piv_diag : piv_chain_diag;
-  wire [UST_WIDE_W-1:0] piv_go_base = piv_start ? piv_base : piv_next_base_r;
+  wire [UST_WIDE_W-1:0] piv_go_base = piv_start ? piv_base : piv_chain_base;
 
   // relative threshold, 2^-14 of the starting diagonal
   wire [UST_EXP_W-1:0] piv_base_exp = piv_go_base[SIGN_BIT-1:EXP_LSB];
@@ -129,7 +134,6 @@ module ust_chol_pivot (
   reg [UST_RSQRT_LAT-1:0] piv_valid_pipe;
   reg [IDX_W-1:0] piv_row_pipe[0:UST_RSQRT_LAT-1];
   reg [UST_RSQRT_LAT-1:0] piv_fail_pipe;
-  integer stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,12 +153,14 @@ module ust_chol_pivot (
   end
 
   assign piv_r_valid = piv_valid_pipe[UST_RSQRT_LAT-1];
+  assign piv_r_fail  = piv_fail_pipe[UST_RSQRT_LAT-1];
+  assign piv_r_row   = piv_row_pipe[UST_RSQRT_LAT-1];
 
-  // |a'|^2 of the pivot row, ready before the reciprocal square root is
+  // |a'|^2 of the pivot row
   wire [2*UST_WIDE_W-1:0] piv_off_square;
   wire [UST_WIDE_W-1:0] piv_off_mag;
-  reg [UST_WIDE_W-1:0] piv_off_mag_r;
-  reg [UST_ADD_LAT+UST_MUL_LAT-1:0] piv_off_pipe;
+  reg [OFF_DEPTH-1:0] piv_off_pipe;
+  wire piv_off_land = piv_off_pipe[OFF_DEPTH-1];
 
   ust_fp_mul u_off_real (
       .clk(clk),
@@ -179,17 +185,75 @@ module ust_chol_pivot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      piv_off_pipe <= {(UST_ADD_LAT + UST_MUL_LAT) {1'b0}};
+      piv_off_pipe <= {OFF_DEPTH{1'b0}};
     end else begin
-      piv_off_pipe <= {piv_off_pipe[UST_ADD_LAT+UST_MUL_LAT-2:0], piv_off_valid};
+      piv_off_pipe <= {piv_off_pipe[OFF_DEPTH-2:0], piv_off_valid};
     end
   end
 
-  // next row's diagonal and starting diagonal
+  // r^2 of the pivot just found
+  wire piv_sq_go = piv_r_valid && (piv_r_row + 1'b1 != piv_rows);
+  wire [UST_WIDE_W-1:0] piv_r_square;
+  reg [UST_MUL_LAT-1:0] piv_sq_pipe;
+  wire piv_sq_land = piv_sq_pipe[UST_MUL_LAT-1];
+  reg [IDX_W-1:0] piv_sq_row;
+
+  ust_fp_mul u_r_square (
+      .clk(clk),
+      .a  (piv_r),
+      .b  (piv_r),
+      .y  (piv_r_square)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piv_sq_pipe <= {UST_MUL_LAT{1'b0}};
+      piv_sq_row  <= {IDX_W{1'b0}};
+    end else begin
+      piv_sq_pipe <= {piv_sq_pipe[UST_MUL_LAT-2:0], piv_sq_go};
+      if (piv_sq_go) begin
+        piv_sq_row <= piv_r_row + 1'b1;
+      end
+    end
+  end
+
+  // Operands of the scalar update, each held until the update takes it. The
+  // update may take r^2 and |a'|^2 in the cycle they land.
+  reg piv_sq_have;
+  reg piv_off_have;
+  reg piv_next_have;
+  reg [UST_WIDE_W-1:0] piv_sq_r;
+  reg [UST_WIDE_W-1:0] piv_off_mag_r;
   reg [UST_WIDE_W-1:0] piv_next_diag_r;
+  reg [UST_WIDE_W-1:0] piv_next_base_r;
+  wire piv_drop_go = (piv_sq_land || piv_sq_have) && (piv_off_land || piv_off_have) &&
+      piv_next_have;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piv_sq_have   <= 1'b0;
+      piv_off_have  <= 1'b0;
+      piv_next_have <= 1'b0;
+    end else if (piv_clear) begin
+      piv_sq_have   <= 1'b0;
+      piv_off_have  <= 1'b0;
+      piv_next_have <= 1'b0;
+    end else begin
+      piv_sq_have <= (piv_sq_have || piv_sq_land) && !piv_drop_go;
+      piv_off_have <= piv_drop_go ? (piv_off_have && piv_off_land) : (piv_off_have || piv_off_land);
+      if (piv_next_valid) begin
+        piv_next_have <= 1'b1;
+      end else if (piv_drop_go) begin
+        piv_next_have <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
-    if (piv_off_pipe[UST_ADD_LAT+UST_MUL_LAT-1]) begin
+    if (piv_sq_land) begin
+      piv_sq_r <= piv_r_square;
+    end
+    if (piv_off_land && !(piv_drop_go && !piv_off_have)) begin
       piv_off_mag_r <= piv_off_mag;
     end
     if (piv_next_valid) begin
@@ -199,52 +263,47 @@ module ust_chol_pivot (
   end
 
   // scalar update of the next diagonal
-  wire [UST_WIDE_W-1:0] piv_r_square;
   wire [UST_WIDE_W-1:0] piv_drop;
-
-  ust_fp_mul u_r_square (
-      .clk(clk),
-      .a  (piv_r),
-      .b  (piv_r),
-      .y  (piv_r_square)
-  );
+  reg [UST_WIDE_W-1:0] piv_upd_diag;
+  reg [UST_WIDE_W-1:0] piv_upd_base;
+  reg [IDX_W-1:0] piv_upd_row;
+  reg [DROP_DEPTH-1:0] piv_drop_pipe;
 
   ust_fp_mul u_drop (
       .clk(clk),
-      .a  (piv_off_mag_r),
-      .b  (piv_r_square),
+      .a  (piv_off_have ? piv_off_mag_r : piv_off_mag),
+      .b  (piv_sq_land ? piv_r_square : piv_sq_r),
       .y  (piv_drop)
   );
 
+  always @(posedge clk) begin
+    if (piv_drop_go) begin
+      piv_upd_diag <= piv_next_diag_r;
+      piv_upd_base <= piv_next_base_r;
+    end
+  end
+
   ust_fp_add u_next_diag (
       .clk(clk),
-      .a  (piv_next_diag_r),
+      .a  (piv_upd_diag),
       .b  ({~piv_drop[SIGN_BIT], piv_drop[SIGN_BIT-1:0]}),
       .y  (piv_chain_diag)
   );
 
-  reg [CHAIN-1:0] piv_chain_pipe;
-  reg [IDX_W-1:0] piv_chain_rows[0:CHAIN-1];
-  wire piv_chain_go = piv_r_valid && (piv_r_row + 1'b1 != piv_rows);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      piv_chain_pipe <= {CHAIN{1'b0}};
-      for (stage = 0; stage < CHAIN; stage = stage + 1) begin
-        piv_chain_rows[stage] <= {IDX_W{1'b0}};
-      end
+      piv_drop_pipe <= {DROP_DEPTH{1'b0}};
+      piv_upd_row   <= {IDX_W{1'b0}};
     end else begin
-      piv_chain_pipe <= {piv_chain_pipe[CHAIN-2:0], piv_chain_go};
-      piv_chain_rows[0] <= piv_r_row + 1'b1;
-      for (stage = 1; stage < CHAIN; stage = stage + 1) begin
-        piv_chain_rows[stage] <= piv_chain_rows[stage-1];
+      piv_drop_pipe <= {piv_drop_pipe[DROP_DEPTH-2:0], piv_drop_go};
+      if (piv_drop_go) begin
+        piv_upd_row <= piv_sq_row;
       end
     end
   end
 
-  assign piv_chain_start = piv_chain_pipe[CHAIN-1];
-  assign piv_chain_row = piv_chain_rows[CHAIN-1];
-  assign piv_r_fail = piv_fail_pipe[UST_RSQRT_LAT-1];
-  assign piv_r_row = piv_row_pipe[UST_RSQRT_LAT-1];
+  assign piv_chain_start = piv_drop_pipe[DROP_DEPTH-1];
+  assign piv_chain_row   = piv_upd_row;
+  assign piv_chain_base  = piv_upd_base;
 
 endmodule

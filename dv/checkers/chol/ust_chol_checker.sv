@@ -12,13 +12,139 @@ module ust_chol_checker (
     input logic chol_mem_req,
     input logic [2:0] chol_mem_region,
     input logic chol_mem_col,
-    input logic [5:0] chol_mem_major,
     input logic [5:0] chol_mem_minor,
     input logic chol_d_req,
-    input logic [3:0] chol_d_row,
+    input logic [2:0] chol_busy,
+    input logic [5:0] chol_slot_flat,
+    input logic [2:0] chol_op_req,
+    input logic chol_grant0,
+    input logic [2:0] chol_grant0_mask,
+    input logic [2:0] chol_grant1_mask,
+    input logic chol_ld_active,
+    input logic [2:0] chol_ld_owner,
+    input logic chol_ld_valid
+);
+
+  localparam int ENGINES = 3;
+  localparam int LOAD_TO_ADDER = 8;
+  localparam logic [2:0] RGN_GRAM = 3'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [1:0] slot_of[ENGINES];
+  logic [3:0] slot_open;
+  logic [ENGINES-1:0] owner_mask;
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) slot_of[e] = chol_slot_flat[2*e+:2];
+    owner_mask = chol_ld_active ? chol_ld_owner : '0;
+  end
+
+  // slots with a probe started and not yet reported
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open <= '0;
+    end else begin
+      for (int s = 0; s < 4; s++) begin
+        if (pwr_chol_start && chol_ready && pwr_chol_slot == s) slot_open[s] <= 1'b1;
+        else if (chol_done && chol_done_slot == s) slot_open[s] <= 1'b0;
+      end
+    end
+  end
+
+  // start and done handshake
+  start_only_when_ready :
+  assert property (pwr_chol_start |-> chol_ready);
+  ready_while_room :
+  assert property (chol_ready == (chol_busy != '1));
+  start_into_free_slot :
+  assert property (pwr_chol_start |-> !slot_open[pwr_chol_slot]);
+  done_one_cycle :
+  assert property (chol_done |=> !chol_done);
+  done_names_open_slot :
+  assert property (chol_done |-> slot_open[chol_done_slot]);
+  results_held :
+  assert property (!chol_done |-> $stable(chol_results) && $stable(chol_done_slot));
+
+  // a slot holds one probe or the incumbent named by pwr_x_slot, never both
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    probe_not_in_incumbent :
+    assert property (chol_busy[e] |-> pwr_x_slot != slot_of[e]);
+    x_read_not_of_probe :
+    assert property (mac_x_req && chol_busy[e] |-> pwr_x_slot != slot_of[e]);
+    for (genvar f = e + 1; f < ENGINES; f++) begin : g_other
+      slots_apart :
+      assert property (chol_busy[e] && chol_busy[f] |-> slot_of[e] != slot_of[f]);
+    end
+  end
+
+  // read requests
+  gram_row_read :
+  assert property (chol_mem_req |->
+      chol_busy != '0 && chol_mem_region == RGN_GRAM && !chol_mem_col && chol_mem_minor == 0);
+  d_row_read :
+  assert property (chol_d_req == chol_mem_req);
+
+  // scheduler: requesters only, two different probes, a running load holds unit 0 and its probe
+  grant_only_requests :
+  assert property (((chol_grant0_mask | chol_grant1_mask) & ~chol_op_req) == '0);
+  grants_apart :
+  assert property ((chol_grant0_mask & chol_grant1_mask) == '0);
+  load_holds_unit0 :
+  assert property (chol_ld_active |-> chol_grant0_mask == '0 && (chol_grant1_mask & owner_mask) == '0);
+  adder_one_source :
+  assert property (chol_ld_valid |-> !$past(chol_grant0, LOAD_TO_ADDER));
+
+endmodule
+
+bind ust_chol ust_chol_checker u_chol_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pwr_chol_start(pwr_chol_start),
+    .pwr_chol_slot(pwr_chol_slot),
+    .chol_ready(chol_ready),
+    .chol_done(chol_done),
+    .chol_done_slot(chol_done_slot),
+    .chol_results({
+      chol_ynorm,
+      chol_xnorm,
+      chol_min_diag,
+      chol_trace,
+      chol_max_diag,
+      chol_dnorm,
+      chol_infeasible,
+      chol_pivot_fail
+    }),
+    .pwr_x_slot(pwr_x_slot),
+    .mac_x_req(mac_x_req),
+    .chol_mem_req(chol_mem_req),
+    .chol_mem_region(chol_mem_region),
+    .chol_mem_col(chol_mem_col),
+    .chol_mem_minor(chol_mem_minor),
+    .chol_d_req(chol_d_req),
+    .chol_busy(chol_busy),
+    .chol_slot_flat(chol_slot_flat),
+    .chol_op_req(chol_op_req),
+    .chol_grant0(chol_grant0),
+    .chol_grant0_mask(chol_grant0_mask),
+    .chol_grant1_mask(chol_grant1_mask),
+    .chol_ld_active(chol_ld_active),
+    .chol_ld_owner(chol_ld_owner),
+    .chol_ld_valid(chol_ld_valid)
+);
+
+module ust_chol_engine_checker (
+    input logic clk,
+    input logic rst_n,
     input logic chol_busy,
-    input logic [1:0] chol_slot,
+    input logic chol_start,
     input logic [4:0] chol_l,
+    input logic eng_op_req,
+    input logic eng_op_grant,
+    input logic chol_ld_issue,
+    input logic [4:0] chol_ld_next,
     input logic chol_a_rd_en,
     input logic [3:0] chol_a_rd_addr,
     input logic chol_a_rd_op,
@@ -36,8 +162,10 @@ module ust_chol_checker (
     input logic [3:0] chol_pf_count,
     input logic chol_sum_in_op,
     input logic chol_ld_v_s3,
-    input logic chol_piv_r_valid,
+    input logic chol_ps_go,
     input logic chol_bs_v,
+    input logic [4:0] chol_ps_row,
+    input logic [4:0] chol_vec0_row,
     input logic chol_sc_out_piv,
     input logic chol_sc_out_x,
     input logic [4:0] chol_sc_out_row,
@@ -49,70 +177,48 @@ module ust_chol_checker (
     input logic chol_norm_x_busy,
     input logic chol_out_next,
     input logic chol_bk_next,
-    input logic chol_out_full,
-    input logic [4:0] chol_out_row,
-    input logic [4:0] chol_piv_r_row
+    input logic eng_retire,
+    input logic eng_finish
 );
 
   localparam int ROWS = 16;
   localparam int PF_DEPTH = 8;
   localparam int PROBE_LIMIT = 4000;
-  localparam logic [2:0] RGN_GRAM = 3'd3;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // start and done handshake
-  logic outstanding;
-  logic [1:0] started_slot;
   int unsigned age;
+  logic [4:0] pivot_expect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding <= 1'b0;
-      started_slot <= '0;
       age <= 0;
-    end else if (pwr_chol_start && chol_ready) begin
-      outstanding <= 1'b1;
-      started_slot <= pwr_chol_slot;
+      pivot_expect <= '0;
+    end else if (chol_start) begin
       age <= 0;
+      pivot_expect <= '0;
     end else begin
-      if (chol_done) outstanding <= 1'b0;
-      if (outstanding) age <= age + 1;
+      if (chol_busy) age <= age + 1;
+      if (chol_sc_out_piv) pivot_expect <= pivot_expect + 5'd1;
     end
   end
 
-  start_only_when_ready :
-  assert property (pwr_chol_start |-> chol_ready);
-  ready_low_while_busy :
-  assert property (chol_busy |-> !chol_ready);
-  done_one_cycle :
-  assert property (chol_done |=> !chol_done);
-  done_only_after_start :
-  assert property (chol_done |-> outstanding);
-  done_names_started_slot :
-  assert property (chol_done |-> chol_done_slot == started_slot);
+  start_when_idle :
+  assert property (chol_start |-> !chol_busy);
   probe_finishes :
-  assert property (outstanding |-> age < PROBE_LIMIT);
-  results_held :
-  assert property (!chol_done |-> $stable(chol_results) && $stable(chol_done_slot));
+  assert property (chol_busy |-> age < PROBE_LIMIT);
+  retire_when_finished :
+  assert property (eng_retire |-> eng_finish && chol_busy);
+  finish_holds :
+  assert property (eng_finish && !eng_retire |=> eng_finish);
+  grant_with_request :
+  assert property (eng_op_grant |-> eng_op_req && chol_busy);
+  load_row_in_range :
+  assert property (chol_ld_issue |-> chol_busy && chol_ld_next < chol_l);
 
-  // a slot holds one probe or the incumbent named by pwr_x_slot, never both
-  probe_not_in_incumbent :
-  assert property (chol_busy |-> pwr_x_slot != chol_slot);
-  x_read_not_of_probe :
-  assert property (mac_x_req && chol_busy |-> pwr_x_slot != chol_slot);
-
-  // read requests
-  gram_row_read :
-  assert property (chol_mem_req |->
-      chol_busy && chol_mem_region == RGN_GRAM && !chol_mem_col && chol_mem_minor == 0 &&
-      chol_mem_major < chol_l);
-  d_row_read :
-  assert property (chol_d_req |-> chol_busy && chol_d_row < chol_l && chol_mem_req);
-
-  // Rows with a write on its way: set by a load request, a read-modify-write read or a finished
+  // Rows with a write on its way: set by a load pick, a read-modify-write read or a finished
   // pivot or X row, cleared by the write that lands.
   logic [ROWS-1:0] a_pending;
   logic [ROWS-1:0] x_pending;
@@ -123,8 +229,8 @@ module ust_chol_checker (
       x_pending <= '0;
     end else begin
       for (int row = 0; row < ROWS; row++) begin
-        if ((chol_mem_req && chol_mem_major == row) || (chol_a_rd_en && chol_a_rd_op &&
-                                                        chol_a_rd_addr == row)) begin
+        if ((chol_ld_issue && chol_ld_next == row) || (chol_a_rd_en && chol_a_rd_op &&
+                                                       chol_a_rd_addr == row)) begin
           a_pending[row] <= 1'b1;
         end else if (chol_a_wr_en && chol_a_wr_addr == row) begin
           a_pending[row] <= 1'b0;
@@ -159,65 +265,39 @@ module ust_chol_checker (
   assert property (chol_pf_push |-> chol_pf_count < PF_DEPTH || chol_pf_pop);
   pf_no_underflow :
   assert property (chol_pf_pop |-> chol_pf_count != 0);
-  pf_empty_at_done :
-  assert property (chol_done |-> chol_pf_count == 0);
+  pf_empty_at_finish :
+  assert property (eng_finish |-> chol_pf_count == 0);
 
-  // shared datapath stages never meet, and held registers are free before they reload
+  // shared stages never meet, and held registers are free before they reload
   adder_one_source :
   assert property (!(chol_sum_in_op && chol_ld_v_s3));
   scaler_one_source :
-  assert property (!(chol_piv_r_valid && chol_bs_v));
+  assert property (!(chol_ps_go && chol_bs_v));
+  pivot_row_in_place :
+  assert property (chol_ps_go |-> chol_vec0_row == chol_ps_row);
+  pivots_in_order :
+  assert property (chol_sc_out_piv |-> chol_sc_out_row == pivot_expect && chol_sc_out_row < chol_l);
   pivot_after_last_target :
   assert property (chol_sc_out_piv |-> !chol_fwd_on);
   pivot_row_free :
   assert property (chol_sc_out_piv |-> !chol_pa_pend && !chol_px_pend && !chol_norm_y_busy);
   x_hold_free :
   assert property (chol_sc_out_x |-> !chol_xh_pend && !chol_norm_x_busy);
-  // the unscaled pivot row is in place when its reciprocal square root arrives
-  logic [4:0] vec0_row;
-
-  always_ff @(posedge clk) begin
-    if (chol_out_full) vec0_row <= chol_out_row;
-  end
-
-  pivot_row_in_place :
-  assert property (chol_piv_r_valid |-> vec0_row == chol_piv_r_row);
-
   one_next_vector :
   assert property (chol_out_next |-> !chol_bk_next);
 
 endmodule
 
-bind ust_chol ust_chol_checker u_chol_checker (
+bind ust_chol_engine ust_chol_engine_checker u_engine_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .pwr_chol_start(pwr_chol_start),
-    .pwr_chol_slot(pwr_chol_slot),
-    .chol_ready(chol_ready),
-    .chol_done(chol_done),
-    .chol_done_slot(chol_done_slot),
-    .chol_results({
-      chol_ynorm,
-      chol_xnorm,
-      chol_min_diag,
-      chol_trace,
-      chol_max_diag,
-      chol_dnorm,
-      chol_infeasible,
-      chol_pivot_fail
-    }),
-    .pwr_x_slot(pwr_x_slot),
-    .mac_x_req(mac_x_req),
-    .chol_mem_req(chol_mem_req),
-    .chol_mem_region(chol_mem_region),
-    .chol_mem_col(chol_mem_col),
-    .chol_mem_major(chol_mem_major),
-    .chol_mem_minor(chol_mem_minor),
-    .chol_d_req(chol_d_req),
-    .chol_d_row(chol_d_row),
     .chol_busy(chol_busy),
-    .chol_slot(chol_slot),
+    .chol_start(chol_start),
     .chol_l(chol_l),
+    .eng_op_req(eng_op_req),
+    .eng_op_grant(eng_op_grant),
+    .chol_ld_issue(chol_ld_issue),
+    .chol_ld_next(chol_ld_next),
     .chol_a_rd_en(chol_a_rd_en),
     .chol_a_rd_addr(4'(chol_a_rd_addr)),
     .chol_a_rd_op(chol_a_rd_op),
@@ -235,8 +315,10 @@ bind ust_chol ust_chol_checker u_chol_checker (
     .chol_pf_count(chol_pf_count),
     .chol_sum_in_op(chol_sum_in_op),
     .chol_ld_v_s3(chol_ld_v_s3),
-    .chol_piv_r_valid(chol_piv_r_valid),
+    .chol_ps_go(chol_ps_go),
     .chol_bs_v(chol_bs_v),
+    .chol_ps_row(chol_ps_row),
+    .chol_vec0_row(chol_vec0_row),
     .chol_sc_out_piv(chol_sc_out_piv),
     .chol_sc_out_x(chol_sc_out_x),
     .chol_sc_out_row(chol_sc_out_row),
@@ -248,69 +330,49 @@ bind ust_chol ust_chol_checker u_chol_checker (
     .chol_norm_x_busy(chol_norm_x_busy),
     .chol_out_next(chol_out_next),
     .chol_bk_next(chol_bk_next),
-    .chol_out_full(chol_out_full),
-    .chol_out_row(chol_out_row),
-    .chol_piv_r_row(chol_piv_r_row)
+    .eng_retire(eng_retire),
+    .eng_finish(eng_finish)
 );
 
-// The scalar update of the next pivot reads |a'|^2 three cycles and the next
-// diagonal six cycles after the reciprocal square root. Both must have landed
-// since the previous pivot took them.
+// The scalar update of the next pivot holds each of its three operands until
+// it takes them. None may land again before it is taken.
 module ust_chol_pivot_checker (
     input logic clk,
     input logic rst_n,
-    input logic piv_off_valid,
+    input logic piv_sq_land,
+    input logic piv_sq_have,
+    input logic piv_off_land,
+    input logic piv_off_have,
     input logic piv_next_valid,
-    input logic piv_r_valid,
-    input logic [4:0] piv_r_row,
-    input logic [4:0] piv_rows
+    input logic piv_next_have,
+    input logic piv_drop_go,
+    input logic piv_go,
+    input logic piv_valid_s1
 );
-
-  localparam int OFF_LAT = 7;
-  localparam int USE_OFF = 3;
-  localparam int USE_NEXT = 6;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  logic chain;
-  logic [OFF_LAT:1] off_pipe;
-  logic [USE_NEXT:1] chain_pipe;
-  logic off_fresh;
-  logic next_fresh;
-
-  assign chain = piv_r_valid && (piv_r_row + 5'd1 != piv_rows);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      off_pipe   <= '0;
-      chain_pipe <= '0;
-      off_fresh  <= 1'b0;
-      next_fresh <= 1'b0;
-    end else begin
-      off_pipe   <= {off_pipe[OFF_LAT-1:1], piv_off_valid};
-      chain_pipe <= {chain_pipe[USE_NEXT-1:1], chain};
-      if (off_pipe[OFF_LAT]) off_fresh <= 1'b1;
-      else if (chain_pipe[USE_OFF]) off_fresh <= 1'b0;
-      if (piv_next_valid) next_fresh <= 1'b1;
-      else if (chain_pipe[USE_NEXT]) next_fresh <= 1'b0;
-    end
-  end
-
-  off_landed_in_time :
-  assert property (chain_pipe[USE_OFF] |-> off_fresh);
-  next_landed_in_time :
-  assert property (chain_pipe[USE_NEXT] |-> next_fresh);
+  default disable iff (!rst_n); sq_not_lost :
+  assert property (piv_sq_land |-> !piv_sq_have);
+  off_not_lost :
+  assert property (piv_off_land && piv_off_have |-> piv_drop_go);
+  next_not_lost :
+  assert property (piv_next_valid |-> !piv_next_have || piv_drop_go);
+  one_pivot_at_a_time :
+  assert property (piv_go |-> !piv_valid_s1);
 
 endmodule
 
 bind ust_chol_pivot ust_chol_pivot_checker u_pivot_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .piv_off_valid (piv_off_valid),
+    .piv_sq_land   (piv_sq_land),
+    .piv_sq_have   (piv_sq_have),
+    .piv_off_land  (piv_off_land),
+    .piv_off_have  (piv_off_have),
     .piv_next_valid(piv_next_valid),
-    .piv_r_valid   (piv_r_valid),
-    .piv_r_row     (piv_r_row),
-    .piv_rows      (piv_rows)
+    .piv_next_have (piv_next_have),
+    .piv_drop_go   (piv_drop_go),
+    .piv_go        (piv_go),
+    .piv_valid_s1  (piv_valid_s1)
 );

@@ -571,3 +571,179 @@ async def test_back_to_back(dut):
     for slot, n in sorted(last.items()):
         xmat = await bench.read_x(slot, probes[n].size)
         check_probe(dut._log, probes[n], results[n], xmat, f"back to back probe {n} slot {slot}")
+
+
+ROUND_BUDGET = 530
+PROBE0_BUDGET = 450
+
+
+async def run_round(bench, probes, slots, gaps=None):
+    """Start the probes as chol_ready allows, each after its gap, and collect their done pulses.
+
+    The probes of a round share B and D."""
+    dut = bench.dut
+    bench.probe = probes[0]
+    bench.set_context(probes[0])
+    results = {}
+    start = bench.cycle
+    waiting = list(zip(probes, slots))
+    gaps = list(gaps) if gaps else [0] * len(probes)
+    idle = 0
+    while len(results) < len(probes):
+        assert bench.cycle - start < WATCHDOG_CYCLES, "round never finished"
+        if waiting and int(dut.chol_ready.value) and idle >= gaps[len(probes) - len(waiting)]:
+            idle = 0
+            probe, slot = waiting.pop(0)
+            dut.pwr_chol_slot.value = slot
+            dut.pwr_chol_mu.value = probe.mu
+            dut.pwr_chol_start.value = 1
+        else:
+            idle += 1
+            dut.pwr_chol_start.value = 0
+        await FallingEdge(dut.clk)
+        if int(dut.chol_done.value):
+            slot = int(dut.chol_done_slot.value)
+            assert slot in slots and slot not in results, f"done names slot {slot} twice or unknown"
+            names = ["ynorm", "xnorm", "min_diag", "trace", "max_diag", "dnorm"]
+            out = {name: int(getattr(dut, "chol_" + name).value) for name in names}
+            out["infeasible"] = int(dut.chol_infeasible.value)
+            out["pivot_fail"] = int(dut.chol_pivot_fail.value)
+            results[slot] = (out, bench.cycle - start)
+    dut.pwr_chol_start.value = 0
+    return results, bench.cycle - start
+
+
+@cocotb.test()
+async def test_round_cycles(dut):
+    """Three probes of a round at L_max run interleaved beside X reads of the incumbent."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(59)
+    size = bench.lmax
+    base = random_probe(rng, size, 1e2, 0.0)
+    bench.x_slot = 0
+    dut.pwr_x_slot.value = 0
+    out, lone = await bench.run(base, 3)
+    incumbent = await bench.read_x(3, size)
+    check_probe(dut._log, base, out, incumbent, f"lone mu = 0 probe L={size}")
+
+    trace = float(np.trace(base.gram).real) / size
+    probes = [Probe(base.gram, base.dmat, base.streams, rel * trace) for rel in (1e-3, 1e-2, 1e-1)]
+    slots = [0, 1, 2]
+    bench.x_results = []
+    repeats = 1 + 1000 // (size * size)
+    reads = [(3, row, col) for _ in range(repeats) for row in range(size) for col in range(size)]
+    bench.x_queue.extend(reads)
+    results, round_cycles = await run_round(bench, probes, slots)
+    assert bench.x_queue, "incumbent reads ended before the round"
+    while len(bench.x_results) < len(reads):
+        await FallingEdge(dut.clk)
+    for (slot, row, col), word in bench.x_results:
+        assert from_cwide(word) == incumbent[row, col], "incumbent X changed during the round"
+    for probe, slot in zip(probes, slots):
+        xmat = await bench.read_x(slot, size)
+        out, cycles = results[slot]
+        check_probe(dut._log, probe, out, xmat, f"round probe slot {slot} done at {cycles}")
+
+    dut._log.info(
+        "L=%d: lone mu = 0 probe %d cycles (plan %d with bounds), round of three %d cycles (plan %d)",
+        size, lone, PROBE0_BUDGET, round_cycles, ROUND_BUDGET,
+    )
+    if size == 16:
+        # the plan's figures are for L = 16; a miss is printed, never asserted
+        if round_cycles > ROUND_BUDGET:
+            dut._log.warning("round of three misses the plan: %d > %d cycles", round_cycles, ROUND_BUDGET)
+        if lone > PROBE0_BUDGET:
+            dut._log.warning("lone mu = 0 probe misses the plan: %d > %d cycles", lone, PROBE0_BUDGET)
+
+
+@cocotb.test()
+async def test_reset_mid_round(dut):
+    """A reset with three probes in flight drops them all, and the next round runs clean."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(67)
+    size = bench.lmax
+    base = random_probe(rng, size, 1e3, 0.0)
+    trace = float(np.trace(base.gram).real) / size
+    probes = [Probe(base.gram, base.dmat, base.streams, rel * trace) for rel in (2e-3, 2e-2, 2e-1)]
+    bench.x_slot = 3
+    dut.pwr_x_slot.value = 3
+    bench.probe = base
+    bench.set_context(base)
+    for probe, slot in zip(probes, (0, 1, 2)):
+        while not int(dut.chol_ready.value):
+            await FallingEdge(dut.clk)
+        dut.pwr_chol_slot.value = slot
+        dut.pwr_chol_mu.value = probe.mu
+        dut.pwr_chol_start.value = 1
+        await FallingEdge(dut.clk)
+        dut.pwr_chol_start.value = 0
+    assert not int(dut.chol_ready.value), "ready with three probes in flight"
+    for _ in range(150):
+        await FallingEdge(dut.clk)
+        assert not int(dut.chol_done.value)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        assert not int(dut.chol_done.value)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.chol_ready.value), "not ready in the first cycle after reset"
+    results, _ = await run_round(bench, probes, [2, 0, 1])
+    for probe, slot in zip(probes, (2, 0, 1)):
+        xmat = await bench.read_x(slot, size)
+        check_probe(dut._log, probe, results[slot][0], xmat, f"round after reset, slot {slot}")
+
+
+@cocotb.test()
+async def test_round_sweep(dut):
+    """Rounds over several L with random start gaps, slots and incumbents."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(73)
+    sizes = [bench.lmax, bench.lmax - 3, 5, 2, 1, bench.lmax]
+    for n, size in enumerate(sizes):
+        base = random_probe(rng, size, [1e1, 1e3, 1e2][n % 3], 0.0, 10.0 ** rng.uniform(-2, 2))
+        trace = float(np.trace(base.gram).real) / size
+        probes = [Probe(base.gram, base.dmat, base.streams, rel * trace) for rel in rng.uniform(1e-4, 1.0, 3)]
+        incumbent = int(rng.integers(4))
+        slots = [slot for slot in range(4) if slot != incumbent]
+        rng.shuffle(slots)
+        gaps = [int(gap) for gap in rng.integers(0, 60, 3)]
+        bench.x_slot = incumbent
+        dut.pwr_x_slot.value = incumbent
+        results, cycles = await run_round(bench, probes, slots, gaps)
+        for probe, slot in zip(probes, slots):
+            xmat = await bench.read_x(slot, size)
+            check_probe(dut._log, probe, results[slot][0], xmat, f"round {n} L={size} slot {slot} gaps {gaps}")
+        dut._log.info("round %d at L=%d took %d cycles", n, size, cycles)
+
+
+@cocotb.test()
+async def test_round_pivot_fail(dut):
+    """A singular B in a round: the probes below the failing pivot report it, the one above solves."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(79)
+    size = bench.lmax
+    copy_from, copy_to = 1, size - 2
+    gmat = rng.standard_normal((size, size + 3)) + 1j * rng.standard_normal((size, size + 3))
+    gmat[copy_to] = gmat[copy_from]
+    gram = hermitian_from_upper(gmat @ gmat.conj().T)
+    streams = random_streams(rng, size)
+    dmat = random_d(rng, streams)
+    trace = float(np.trace(gram).real) / size
+    probes = [Probe(gram, dmat, streams, mu) for mu in (0.0, 1e-2 * trace, 0.0)]
+    row, _ = first_failing_row(probes[0])
+    assert row == copy_to, "reference does not fail where the copy is"
+    bench.x_slot = 0
+    dut.pwr_x_slot.value = 0
+    results, _ = await run_round(bench, probes, [3, 1, 2])
+    want = float(np.min(np.real(np.diag(gram))[: copy_to + 1]))
+    for slot in (3, 2):
+        out = results[slot][0]
+        assert out["pivot_fail"] == 1 and out["infeasible"] == 1, f"slot {slot}: singular probe passed"
+        assert from_wide(out["min_diag"]) == want, f"slot {slot}: min_diag {from_wide(out['min_diag'])} not {want}"
+    xmat = await bench.read_x(1, size)
+    check_probe(dut._log, probes[1], results[1][0], xmat, "round probe above the failing pivot")
