@@ -1,0 +1,62 @@
+import argparse
+import json
+import sys
+
+TOLERANCE = 0.02
+PASS_RATE = 0.95
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, required=True)
+    parser.add_argument("--seconds", type=int, default=None)
+    parser.add_argument("files", nargs="*")
+    args = parser.parse_args()
+
+    rows = []
+    for path in args.files:
+        try:
+            with open(path) as src:
+                rows += json.load(src)
+        except (OSError, ValueError) as err:
+            print(f"accuracy: cannot read {path}: {err}")
+    by_seed = {row["seed"]: row for row in rows}
+    missing = [seed for seed in range(args.jobs) if seed not in by_seed]
+
+    misses = []
+    model_diffs = []
+    for seed in sorted(by_seed):
+        row = by_seed[seed]
+        users = ",".join(f"{n}/{d}" for n, d in row["users"])
+        label = (f"seed {seed:3d} M {row['m']:2d} users(N/d) {users} SNR {row['snr_db']:+.1f} dB "
+                 f"I {row['iters']} R {row['rounds']} {'warm' if row['warm'] else 'mf'}")
+        if row.get("model_errors"):
+            model_diffs.append(f"{label}: {'; '.join(row['model_errors'])}")
+        if "error" in row:
+            misses.append(f"{label}: {row['error']}")
+        elif abs(row["deviation"]) > TOLERANCE:
+            misses.append(f"{label}: WSR {row['wsr_block']:.5g}, reference {row['wsr_ref']:.5g} "
+                          f"({100.0 * row['deviation']:+.2f}%), status {row['status']:#010x}")
+
+    rated = len(by_seed)
+    passed = rated - len(misses)
+    print(f"accuracy: {rated} of {args.jobs} configurations run")
+    if misses:
+        print("accuracy: misses (emitted V rated in float64 against the reference WMMSE)")
+        for line in misses:
+            print("  " + line)
+    if model_diffs:
+        print(f"accuracy: {len(model_diffs)} job(s) differ from the reference model beyond its tolerances")
+        for line in model_diffs:
+            print("  " + line)
+    rate = passed / args.jobs
+    print(f"accuracy: {passed} of {args.jobs} within 2% ({100.0 * rate:.1f}%), target 95%")
+    if args.seconds is not None:
+        print(f"accuracy: run time {args.seconds} s")
+    if missing:
+        print(f"accuracy: {len(missing)} configuration(s) not run, first seeds {missing[:10]}")
+    return 0 if rate >= PASS_RATE and not missing else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,17 @@
+TOP_TESTS += test-review test-review-case1 test-review-case2 test-review-latency
+
+REVIEW_TARGETS := test-review test-review-case1 test-review-case2 test-review-latency
+
+.PHONY: $(REVIEW_TARGETS)
+
+$(REVIEW_TARGETS): export OPENBLAS_NUM_THREADS = 1
+$(REVIEW_TARGETS): export OMP_NUM_THREADS = 1
+
+# the full-size jobs run as targets of their own, so that they can run beside the rest
+test-review: export COCOTB_TEST_FILTER = test_(case3|case13|case14|case15|single_antenna|reset)
+test-review-case1: export COCOTB_TEST_FILTER = test_case1_unit_budget
+test-review-case2: export COCOTB_TEST_FILTER = test_case2_large_budget
+test-review-latency: export COCOTB_TEST_FILTER = test_latency_full_size
+
+test-review test-review-case1 test-review-case2 test-review-latency: test-%:
+	$(call sim_cocotb,$(ROOT)/build/$*,ust_top,-F $(ROOT)/dv/sim_large.f,test_review,$(TOP_PYTHONPATH))

@@ -1,0 +1,289 @@
+import struct
+
+import numpy as np
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import AxiResp
+
+import bf
+import ust_job as uj
+import ust_model as um
+from ust_bench import (
+    Bench, ID_VALUE, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN, REG_IRQ_STATUS,
+    REG_QLEVEL, REG_STATUS, bit,
+)
+
+LATENCY_TARGET = 32_000
+FULL_JOB_WATCHDOG = 400_000
+STOP_BITS = um.BIT_NONMONOTONE | um.BIT_CONVERGED | um.BIT_SEARCH_FAIL
+
+RESET_VALUES = {
+    REG_CTRL: 0,
+    REG_STATUS: 0x4,
+    REG_QLEVEL: 0,
+    REG_COMP_STATUS: 0,
+    REG_COMP_POP: 0,
+    REG_IRQ_EN: 0,
+    REG_IRQ_STATUS: 0,
+    REG_ERROR: 0,
+}
+
+
+def report(failures):
+    assert not failures, f"{len(failures)} job(s) differ from the model:\n" + "\n".join(failures)
+
+
+def tag_of(bench, case):
+    return (0xC000 | (case << 6) | bench.next_slot) & 0xFFFF
+
+
+# unit-norm row of (+-1 +-1j) / 4 entries scaled to M, exact in the block-floating layout
+def exact_row(rng, m):
+    return (rng.choice([-1.0, 1.0], m) + 1j * rng.choice([-1.0, 1.0], m)) * np.sqrt(1.0 / (2.0 * m))
+
+
+def exact_job(bench, case, m, users, h, power, sigma2, alpha=None, iters=4, rounds=6, warm=False, v_warm=None):
+    k = len(users)
+    h = bf.image_matrix(bf.matrix_image(h), h.shape[0], m)
+    return uj.Job(m=m, users=list(users), alpha=list(alpha or [1.0] * k), sigma2=[float(bf.wide(s)) for s in sigma2],
+                  power=float(bf.wide(power)), h=h, iters=iters, rounds=rounds, warm=warm, v_warm=v_warm,
+                  tag=tag_of(bench, case), base=bench.slot())
+
+
+# K = 16 single-stream users of 4 rows at M = 64, gains spread over 40 dB, sigma^2 = 3.2 P
+def full_size_job(bench, case, seed, power, iters):
+    rng = np.random.default_rng(seed)
+    job = uj.random_job(rng, 64, [(4, 1)] * 16, spread_db=40.0, power=power, iters=iters, rounds=6,
+                        tag=tag_of(bench, case), base=bench.slot())
+    job.sigma2 = [float(bf.wide(3.2 * power))] * 16
+    return job
+
+
+# edge counts of the memory port handshakes, sampled at every rising clock edge
+class PortTimes:
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.ar = []
+        self.aw = []
+        self.b = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.task.cancel()
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if bit(dut.m_axi_arvalid) == 1 and bit(dut.m_axi_arready) == 1:
+                self.ar.append(self.bench.cycle)
+            if bit(dut.m_axi_awvalid) == 1 and bit(dut.m_axi_awready) == 1:
+                self.aw.append(self.bench.cycle)
+            if bit(dut.m_axi_bvalid) == 1 and bit(dut.m_axi_bready) == 1:
+                self.b.append(self.bench.cycle)
+
+
+@cocotb.test()
+async def test_case1_unit_budget(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = full_size_job(bench, 1, 101, 1.0, iters=8)
+    report(await bench.run_jobs([job], limit=FULL_JOB_WATCHDOG))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_case2_large_budget(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = full_size_job(bench, 2, 101, 1024.0, iters=8)
+    report(await bench.run_jobs([job], limit=FULL_JOB_WATCHDOG))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_case3_mixed(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    failures = []
+    for seed, power in ((301, 1.0), (302, 1.0), (303, 16.0), (304, 0.125)):
+        rng = np.random.default_rng(seed)
+        job = uj.random_job(rng, 8, [(1, 1), (2, 2), (2, 2)], snr_db=0.0, spread_db=40.0, power=power, iters=8,
+                            rounds=6, tag=tag_of(bench, 3), base=bench.slot())
+        failures += await bench.run_jobs([job])
+    report(failures)
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_case13_aligned_users(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(13)
+    m = 8
+
+    # far and near user in one direction, Gram block [1, 2^10; 2^10, 2^20]
+    far = exact_row(rng, m)
+    third = uj.cgauss(rng, (1, m))[0]
+    third *= np.sqrt(2.0**20 * 1e-4) / np.linalg.norm(third)
+    job = exact_job(bench, 13, m, [(1, 1)] * 3, np.vstack([far, 1024.0 * far, third]), 1.0, [1.0] * 3)
+    gram = (job.h @ job.h.conj().T)[:2, :2]
+    assert np.array_equal(gram, np.array([[1.0, 2.0**10], [2.0**10, 2.0**20]])), f"Gram block {gram}"
+
+    exp = bench.load(job)
+    first = exp.iterations[0].search.probes[0]
+    assert first.cause == "pivot" and first.fail_row == 1, f"probe 0 of the model: {first.cause} {first.fail_row}"
+    report(await bench.run_jobs([job], strict_bits=[um.BIT_MU0_INFEASIBLE | um.BIT_SEARCH_FAIL]))
+    bench.assert_clean()
+
+
+# listed in the README's known issues
+@cocotb.test(expect_fail=True)
+async def test_case14_identical_single_antenna(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(14)
+    m = 8
+    row = exact_row(rng, m)
+
+    # warm start at 2^-20 P
+    v_warm = uj.cgauss(rng, (m, 2))
+    v_warm /= np.linalg.norm(v_warm)
+    v_warm = bf.image_matrix(bf.matrix_image(v_warm.T), 2, m).T
+    job = exact_job(bench, 14, m, [(1, 1)] * 2, np.vstack([row, row]), 2.0**20, [1.0, 1.0], warm=True,
+                    v_warm=v_warm)
+    assert abs(np.linalg.norm(job.h[0]) ** 2 - 1.0) < 1e-12
+    report(await bench.run_jobs([job], strict_bits=[um.BIT_MU0_INFEASIBLE | um.BIT_SEARCH_FAIL]))
+    bench.assert_clean()
+
+
+# listed in the README's known issues
+@cocotb.test(expect_fail=True)
+async def test_case15_equal_rows(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(15)
+    row = uj.cgauss(rng, (1, 64))
+    job = exact_job(bench, 15, 64, [(2, 2)], np.vstack([row, row]), 1.0, [10.0**-5.4])
+    report(await bench.run_jobs([job]))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_single_antenna_beside_two_stream(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    failures = []
+    cases = [
+        (401, 16, [(2, 2), (1, 1), (4, 2), (1, 1), (3, 2)], 10.0, 40.0, False),
+        (402, 24, [(1, 1), (2, 2), (2, 2), (2, 2), (1, 1), (4, 2)], 20.0, 20.0, True),
+        (403, 6, [(4, 2), (1, 1), (2, 2)], -5.0, 40.0, False),
+    ]
+    for seed, m, users, snr, spread, warm in cases:
+        rng = np.random.default_rng(seed)
+        job = uj.random_job(rng, m, users, snr_db=snr, spread_db=spread, warm=warm, iters=4, rounds=6,
+                            tag=tag_of(bench, 4), base=bench.slot())
+        failures += await bench.run_jobs([job])
+    report(failures)
+    bench.assert_clean()
+
+
+# cycles from the push to the first AW, which opens the store of the emitted V
+async def first_write(bench, job):
+    times = PortTimes(bench)
+    bench.ram.written.clear()
+    expected = bench.load(job)
+    times.start()
+    pushed = await bench.push_all([job])
+    failures = await bench.finish([job], [expected], pushed)
+    times.stop()
+    report(failures)
+    return times.aw[0] - pushed[0]
+
+
+async def release_with_read(bench):
+    dut = bench.dut
+    await RisingEdge(dut.clk)
+    read = cocotb.start_soon(bench.read(REG_ID))
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert bit(dut.s_axil_arvalid) == 1, "the read was not valid in the first cycle after reset"
+    return await read
+
+
+@cocotb.test()
+async def test_reset_during_search(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(501)
+    long_search = uj.random_job(rng, 12, [(2, 2)] * 4, snr_db=10.0, iters=1, rounds=10, tag=tag_of(bench, 5),
+                                base=bench.slot())
+    short_search = uj.Job(**{**long_search.__dict__, "rounds": 1, "tag": long_search.tag + 1,
+                             "base": bench.slot()})
+
+    # both jobs run the same steps up to the search, so the short one stores V at a cycle where
+    # the long one is still searching, as long as VX and the scale take fewer cycles than the
+    # nine extra rounds
+    short_cycles = await first_write(bench, short_search)
+    long_cycles = await first_write(bench, long_search)
+    bench.log.info("first AW %d cycles after the push with R = 1, %d with R = 10", short_cycles, long_cycles)
+    assert long_cycles - short_cycles >= 200, "nine more rounds should take at least 200 cycles"
+
+    bench.ram.written.clear()
+    resp, pushed = await bench.push(long_search.desc_addr)
+    assert resp == AxiResp.OKAY
+    await ClockCycles(dut.clk, short_cycles - (bench.cycle - pushed))
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 6)
+    bench.ram.written.clear()
+    value, resp = await release_with_read(bench)
+    assert resp == AxiResp.OKAY and value == ID_VALUE, f"ID read after reset gave {value:#x} {resp}"
+    for addr, want in RESET_VALUES.items():
+        got = await bench.read_ok(addr)
+        assert got == want, f"after reset {addr:#05x} = {got:#x}, reset value {want:#x}"
+
+    # the dropped job leaves nothing behind
+    await ClockCycles(dut.clk, 2000)
+    assert not bench.ram.written, f"{len(bench.ram.written)} bytes written after the reset"
+    assert bit(dut.irq) == 0
+
+    await bench.start()
+    again = uj.Job(**{**long_search.__dict__, "tag": long_search.tag + 2, "base": bench.slot()})
+    report(await bench.run_jobs([again, uj.Job(**{**short_search.__dict__, "base": bench.slot()})]))
+    bench.assert_clean()
+
+
+# listed in the README's known issues
+@cocotb.test(expect_fail=True)
+async def test_latency_full_size(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(601)
+    job = uj.random_job(rng, 64, [(4, 1)] * 16, snr_db=10.0, iters=4, rounds=6, tag=tag_of(bench, 6),
+                        base=bench.slot())
+    bench.ram.written.clear()
+    expected = bench.load(job)
+
+    times = PortTimes(bench)
+    times.start()
+    pushed = await bench.push_all([job])
+    failures = await bench.finish([job], [expected], pushed, limit=FULL_JOB_WATCHDOG)
+    times.stop()
+    assert times.ar and times.b, "no read or no write response seen on the memory port"
+
+    # the first AR of the descriptor read stands for the sequencer taking the entry
+    latency = times.b[-1] - times.ar[0]
+    bench.log.info("latency %d cycles from the descriptor AR to the last B, target %d (%d from the push)",
+                   latency, LATENCY_TARGET, times.b[-1] - pushed[0])
+    report(failures)
+
+    # a job stopped early by the guard would understate the figure
+    status, _, _, count = struct.unpack("<4I", bench.ram.read(job.rec_addr, 16))
+    assert count == 4 and not status & STOP_BITS, f"job stopped early: status {status:#010x}, n {count}"
+    assert latency <= LATENCY_TARGET, f"latency {latency} cycles, target {LATENCY_TARGET}"
+    bench.assert_clean()
