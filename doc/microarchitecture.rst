@@ -103,7 +103,7 @@ port name: ``dma_mem``, ``mac_mema``, ``mac_mems``, ``mac_memw``, ``user_mem`` a
      - ``UST_RGN_H``, ``_V``, ``_G``, ``_GRAM`` or ``_HVS``
    * - ``X_buf``
      - 1
-     - buffer of H or V
+     - buffer of H or V, zero for the other regions
    * - ``X_col``
      - 1
      - 0 for a slice of a row, 1 for a slice of a column

@@ -11,6 +11,7 @@ module ust_chol_checker (
     input logic mac_x_req,
     input logic chol_mem_req,
     input logic [2:0] chol_mem_region,
+    input logic chol_mem_buf,
     input logic chol_mem_col,
     input logic [5:0] chol_mem_minor,
     input logic chol_d_req,
@@ -83,7 +84,8 @@ module ust_chol_checker (
   // read requests
   gram_row_read :
   assert property (chol_mem_req |->
-      chol_busy != '0 && chol_mem_region == RGN_GRAM && !chol_mem_col && chol_mem_minor == 0);
+      chol_busy != '0 && chol_mem_region == RGN_GRAM && !chol_mem_buf && !chol_mem_col &&
+      chol_mem_minor == 0);
   d_row_read :
   assert property (chol_d_req == chol_mem_req);
 
@@ -121,6 +123,7 @@ bind ust_chol ust_chol_checker u_chol_checker (
     .mac_x_req(mac_x_req),
     .chol_mem_req(chol_mem_req),
     .chol_mem_region(chol_mem_region),
+    .chol_mem_buf(chol_mem_buf),
     .chol_mem_col(chol_mem_col),
     .chol_mem_minor(chol_mem_minor),
     .chol_d_req(chol_d_req),
