@@ -5,8 +5,8 @@ The plan was reviewed before design work by working concrete cases through it: o
 limits, errors and resets in mid-operation, and the cycle budget recomputed. A second reading of
 the plan added three cases on the search bounds and the weight factor. Each row below gives the
 failing case, its severity, the fix now in the specification (or why there is none), and the test
-or run that covers it. A test named as planned does not exist yet, and the row is open until it
-runs.
+or run that covers it. Top-level tests are named as module and test (``test_review`` runs on the
+large build), unit tests by the unit's make target and test.
 
 .. list-table::
    :header-rows: 1
@@ -24,8 +24,8 @@ runs.
        feasible, and V leaves the update at 6.7e13 P.
      - high
      - A probe with ||Y||^2 > 2^16 P is infeasible, and V is scaled to P whenever mu > 0.
-     - planned top-level test of this job checking the power of every emitted V and the WSR
-       sequence; ust_pwr unit test of the ||Y||^2 rule
+     - ``test_review.test_case1_unit_budget`` (I = 8, power of the emitted V and the WSR
+       sequence against the model); ``test-pwr`` ``test_y_above_budget``
    * - 2
      - The same shape with P = 1024 and sigma^2 = 3.2 P. The smallest pivot is 1.3e-37,
        ||X_0||^2 saturates, the tangent bound lands above the root and every probe reads
@@ -33,7 +33,7 @@ runs.
      - high
      - Saturation of a norm or of p makes the probe infeasible, and the fallback lower bound is
        used.
-     - planned top-level test of this job; ust_pwr unit test with a saturated ||X_0||^2
+     - ``test_review.test_case2_large_budget``; ``test-pwr`` ``test_saturated_norm``
    * - 3
      - A mixed job (one user with N = 1, d = 1 beside two with N = 2, d = 2), M = 8,
        sigma^2 = P, 40 dB spread, R = 6. The bracket spans up to 128 octaves, power ends as low
@@ -41,8 +41,8 @@ runs.
      - high
      - The scale pass carries V to P whenever mu > 0. The bracket width is stated correctly
        (about 0.75% of mu for 30 octaves after 6 rounds).
-     - planned top-level test of this job; the power and WSR invariants on every job of every
-       top-level test
+     - ``test_review.test_case3_mixed`` (four seeds); the power and WSR invariants on every job
+       of every top-level test and of the accuracy run
    * - 4
      - Two users with identical channels. At mu = 0 the second pivot is rounding noise, and the
        search can settle where the pivot is near zero, emitting a V that is mostly rounding
@@ -50,7 +50,7 @@ runs.
      - high
      - A pivot at or below 2^-14 of its row's starting diagonal is a failure. The lower bound
        after a failure is taken from the small diagonals (row 13 below).
-     - planned top-level identical-channels test against the model; ust_chol unit test of
+     - ``test_top.test_corner_jobs`` (identical channels against the model); ``test-chol``
        near-singular systems
    * - 5
      - The solver storage is 1R1W per slot, but a row update read both its target row and the
@@ -58,41 +58,45 @@ runs.
      - high
      - Each probe's pivot row is held in a register at the pivot unit, and the two operations of
        a cycle come from different probes.
-     - ust_chol keeps the pivot row in a register; the two-probe issue and the cycles per round
-       are planned with the interleaved search
+     - ``test-chol`` ``test_round_cycles`` prints the cycles of a round of three probes (611 at
+       L = 16 against the plan's 530, a listed miss)
    * - 6
      - WSR_1 = 10.0, WSR_2 = 9.9, threshold 2^-7. The convergence test and the guard both fire
        with different V to emit, and convergence alone would report a 1% fall.
      - medium
      - The guard is tested first, and convergence only when the guard passes.
-     - ust_user unit test with falls just outside and inside 2^-10; ust_ctl unit test of the
-       stopping order
+     - ``test-user`` ``test_guard_and_convergence`` with falls just outside and inside 2^-10;
+       ``test-ctl`` stopping rules; ``test_top.test_corner_jobs`` guard and convergence stops
    * - 7
      - ust_user at one user per 128 cycles leaves a tail of at least 256 cycles after HV, and at
        M = 32 the array idles half the time.
      - medium
      - ust_user must finish one user of 4 rows and 16 layers every 64 cycles.
-     - planned: the latency measurement and an HV utilization measurement at M = 32
+     - ``test-user`` ``test_pace`` (52.9 cycles a user, met; tail 340 cycles against 250, a listed
+       miss); ``test_review.test_latency_full_size``
    * - 8
      - Reset pulsed in mid-burst. If the interconnect were not reset with the block, stale beats
        and responses would reach the next job.
      - medium
      - rst_n is also the ARESETn of both AXI ports, and the tests reset the memory model with the
        block.
-     - planned top-level tests of reset in mid-burst and during the search, each followed by a
-       register access in the first cycle after reset and a job checked end to end
+     - ``test_system`` resets in mid read and mid write burst and
+       ``test_review.test_reset_during_search``, each with a register access in the first cycle
+       after reset and a job checked end to end
    * - 9
      - A descriptor pushed at a misaligned address, or with a misaligned record address, could
        not have its record written.
      - medium
      - A misaligned push is refused with SLVERR. A misaligned record address retires through
        the completion FIFO only, with its own reason.
-     - ust_ctl unit tests of refused pushes and of every reject reason followed by a good job
+     - ``test-ctl`` refused pushes and every reject reason followed by a good job;
+       ``test_top.test_refused_pushes`` and ``test_top.test_rejects_then_good``
    * - 10
      - M = 4, L = 1 in the large build: V is 16 bytes, and a full-strobe beat writes past it.
      - medium
      - Write strobes cover exactly the bytes of V and of the record.
-     - ust_dma unit test of the store footprint over M = 4 to M_max and L = 1 to L_max
+     - ``test-dma`` store footprint over every M from 4 to M_max and L from 1 to L_max;
+       the footprint check of every top-level job
    * - 11
      - The bracket width after six rounds was quoted as under 0.6%, where the pattern is linear
        in the mantissa within an octave and the true figure is about 0.75%.
@@ -105,7 +109,7 @@ runs.
      - low
      - Not adopted. Rating V_I costs one more HV sweep and user pass, about 2,500 cycles, which
        the latency target cannot carry. The specification says which V each WSR rates.
-     - the accuracy run rates every emitted V in float64 (planned)
+     - ``make accuracy`` rates every emitted V in float64
    * - 13
      - P = alpha = sigma^2 = 1, a far user and a near user in one direction with Gram block
        [1, 2^10; 2^10, 2^20]. Probe 0 fails on row 1, and 2^-13 of that row's diagonal puts
@@ -113,7 +117,7 @@ runs.
      - high
      - After a pivot failure mu_lo is 2^-14 of the smallest diagonal of B among the rows up to
        and including the failing one.
-     - ust_pwr unit test of the pivot-failure lower bound; planned top-level test of this job
+     - ``test-pwr`` ``test_identical_channels``; ``test_review.test_case13_aligned_users``
    * - 14
      - Two single-antenna users with identical channels, |h|^2 = alpha = sigma^2 = 1, P = 2^20,
        low-power warm start. mu_lo is clamped down to mu_hi = 7.2e-7, where the second pivot is
@@ -122,8 +126,9 @@ runs.
      - When probe 0 is infeasible mu_hi is raised to at least 2^-13 of the largest diagonal of
        B, where every pivot passes. If the final probe is still infeasible the job stops with
        SEARCH_FAIL and emits the V that entered the iteration.
-     - ust_pwr unit tests of the raised bound and of SEARCH_FAIL; planned top-level test of this
-       job
+     - ``test-pwr`` ``test_identical_channels`` and ``test_search_fail``;
+       ``test_review.test_case14_identical_single_antenna``, which fails on a weakness of the
+       ||Y||^2 rule listed in the README
    * - 15
      - A user with N_k = d_k = 2 and two equal channel rows at 54 dB SNR. W's diagonal rounds to
        2^24, and the first pivot of C_k cancels to 0 where the true value is 2, corrupting T_k
@@ -131,4 +136,5 @@ runs.
      - high
      - The pivot is computed without cancellation as 1 + |c|^2 + ||z_1 - c z_2||^2,
        c = z_2^H z_1 / W_22.
-     - ust_user unit test of the aligned-rows case
+     - ``test-user`` ``test_aligned_rows``; ``test_review.test_case15_equal_rows``, which fails on
+       the tolerance of mu where p(mu) is flat, listed in the README
