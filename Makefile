@@ -1,5 +1,6 @@
 PYTHON ?= python3
 ROOT := $(CURDIR)
+.DEFAULT_GOAL := all
 BUILDS := large small
 
 include tools/sim.mk

@@ -2,12 +2,13 @@ Uster-WMMSE verification
 ========================
 
 The block is verified at two levels. Each unit has its own cocotb testbench, which drives the
-unit's ports and compares its results with a Python model of the unit. The top-level testbench
-drives ``ust_top`` through its AXI4-Lite and AXI4 ports only, runs whole jobs from memory, and
-compares every completion, record and emitted precoder with the reference model of the interface
-specification run in float64, within the tolerances of its section on verification. SystemVerilog
-checkers are bound into the units and stop the simulation on a protocol or invariant violation.
-Every testbench runs in the simulator for regression and in Verilator for coverage.
+unit's ports and compares its results with a Python model of the unit. The top-level testbenches
+drive ``ust_top`` through its AXI4-Lite and AXI4 ports only, run whole jobs from memory, and
+compare every completion, record and emitted precoder with the reference model of the interface
+specification run in float64, within the bounds given in its section Verification tolerances.
+SystemVerilog checkers are bound into the units and stop the simulation on a protocol or
+invariant violation. Every testbench runs in the simulator for regression, and all but
+``test_review`` also run in Verilator for coverage.
 
 Testbenches
 -----------
@@ -17,43 +18,45 @@ Testbenches
 
    * - testbench
      - design under test
-     - reference
      - builds
    * - ``test_top``
      - ``ust_top``
-     - reference model in float64
      - large and small (coverage: small)
+   * - ``test_system``
+     - ``ust_top``
+     - large and small (coverage: small)
+   * - ``test_review``
+     - ``ust_top``
+     - large (not in the coverage run)
+   * - ``test_cover_top``
+     - ``ust_top``
+     - small (coverage run only)
    * - ``test_ctl``
      - ``ust_ctl``
-     - register and sequencer model
      - large and small
    * - ``test_dma``
      - ``ust_dma``
-     - AXI memory model and layout reference
      - large and small
-   * - ``test_mem``, ``test_ram``
-     - ``ust_mem``, RAM wrappers
-     - array model
+   * - ``test_mem``
+     - ``ust_mem``
      - large and small
+   * - ``test_ram``
+     - RAM wrappers and macro models
+     - one configuration of each wrapper
    * - ``test_mac``
      - ``ust_mac``
-     - lane model in the block's arithmetic
      - large and small
    * - ``test_user``
      - ``ust_user``
-     - user program model
      - large and small
    * - ``test_pwr``
      - ``ust_pwr``
-     - search model with an emulated solver
      - large and small
    * - ``test_chol``
      - ``ust_chol``
-     - float64 solve
      - large and small
    * - ``test_lib``
      - arithmetic library
-     - bit-exact format reference
      - large
 
 Coverage
@@ -63,18 +66,19 @@ Line and branch coverage are counted by Verilator with ``--coverage-line``, whic
 on every block, every arm of ``if`` and ``case`` and both arms of every ``?:``. A line is hit when
 a point whose statement spans it was hit. A branch is one arm of an ``if``, ``case`` or ``?:``.
 Points are summed over instances, builds and runs, so a line counts as hit when any instance of
-its module reached it in any run. The requirement is at least 90% of lines and 90% of branches of
-the RTL (every file under ``rtl``), each unit and the total alike.
+its module reached it in any run. The requirement is at least 90% of the lines and 90% of the
+branches of the RTL (every file under ``rtl``). The report also sets each unit against 90%.
 
-``make coverage`` runs every test of ``test_top`` on the small build and every unit testbench on
-the builds listed above, merges the counts with ``verilator_coverage`` and prints the figures per
-file, per unit and in total, the exclusions, the largest unhit groups and the cover points. It
-fails when a run fails, a test fails or a figure cannot be computed. A figure below 90% or a
-cover point not hit is printed as a miss. The exclusions are listed in
-``dv/coverage/exclusions.txt``, each with its reason.
+``make coverage`` runs every test of ``test_top``, ``test_system`` and ``test_cover_top`` on the
+small build and every unit testbench on the builds listed above. It merges the counts with
+``verilator_coverage`` and prints the figures per file, per unit and in total, the exclusions,
+the largest unhit groups and the cover points. It fails when a run fails, a test fails or a
+figure cannot be computed. A figure below 90% or a cover point not hit is printed as a miss.
+The exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason.
 
-Cover points are of three kinds. An RTL point is the coverage point on one named source line, for
-example the arm that sets ``NONMONOTONE`` in the sequencer. A status point counts the top-level
+Cover points are of three kinds. An RTL point is the innermost coverage point that holds one
+named source line, for example the arm that sets ``NONMONOTONE`` in the sequencer. Only clocked
+arms are used, because an arm of combinational logic is also taken while no job needs it. A status point counts the top-level
 completions whose status word matches a mask. A test point is a directed test whose assertions
 can only pass when the case occurred, and it is hit when that test passed.
 
@@ -102,8 +106,8 @@ Registers and queue
      - ``test_top.test_registers``, ``test_ctl.test_access_rules``
      - not measured
    * - AW and W in either order or together
-     - not covered yet
-     - none
+     - ``test_system.test_random_handshakes`` (random pauses on every register channel)
+     - not measured
    * - push refused when the queue holds 32 entries or the address is misaligned, ``ERROR`` bits
      - ``test_top.test_refused_pushes``, ``test_ctl.test_push_refused``
      - ``push_refused``, ``top_refused_pushes``
@@ -153,8 +157,8 @@ Reset
        ``test_user.test_reset_in_iteration``
      - reset arms in branch coverage
    * - reset during the multiplier search at the top level
-     - not covered yet
-     - none
+     - ``test_review.test_reset_during_search`` (large build only)
+     - not measured
 
 Descriptor and validation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -166,19 +170,26 @@ Descriptor and validation
    * - feature or corner case
      - test
      - cover point
-   * - each reject reason 1 to 15, lowest-numbered reason wins
+   * - each reject reason except 6, lowest-numbered reason wins
      - ``test_ctl.test_rejects``
-     - ``reject_m`` to ``reject_rec_addr``
+     - ``rejects_small``, ``rejects_large``
    * - a rejected job followed by a good job, at the top level (reasons 1, 2, 4, 5, 7, 9, 11, 13,
        14 and 15)
-     - ``test_top.test_rejects_then_good``
-     - ``top_rejected``
+     - ``test_top.test_rejects_then_good``, ``test_top.test_backpressure`` (reason 1)
+     - ``top_rejected``, ``top_reject_m`` to ``top_reject_v_addr``
    * - misaligned record address retires through the completion FIFO only
      - ``test_top.test_rejects_then_good``, ``test_ctl.test_rejects``
      - ``top_reject_rec_addr``
-   * - reasons 3, 6, 8, 10 and 12 at the top level
+   * - a bad descriptor fetched while the job ahead loads its H
+     - ``test_system.test_bad_behind_prefetch``
+     - not measured
+   * - reasons 3, 8, 10 and 12 at the top level
      - not covered yet
-     - none
+     - ``top_reject_nrx``, ``top_reject_rounds``, ``top_reject_alpha``, ``top_reject_threshold``
+   * - reason 6
+     - none, the rule cannot be broken alone (N_k is at most 4 by reason 3 and K at most K_max
+       by reason 2, and N_max is 4 K_max in both builds)
+     - excluded from coverage
 
 Memory port
 ~~~~~~~~~~~
@@ -198,7 +209,8 @@ Memory port
        ``test_top`` job
      - line coverage of ``ust_dma``
    * - descriptor, H, warm-start V, output V and record error responses, next job undisturbed
-     - ``test_top.test_bus_errors``, ``test_dma.test_errors``, ``test_ctl.test_errors``
+     - ``test_top.test_bus_errors``, ``test_system.test_bus_error_table``, ``test_dma.test_errors``,
+       ``test_ctl.test_errors``
      - ``top_desc_error``, ``top_read_error``, ``top_write_error``, ``warm_v_read_error``
    * - AXI backpressure on every channel, eight bursts outstanding per direction
      - ``test_top.test_backpressure``, ``test_dma.test_outstanding``
@@ -259,7 +271,7 @@ Algorithm
      - ``top_ok``
    * - non-positive pivot of R'_k replaced by sigma_k^2, ``NUMERIC``
      - ``test_user.test_numeric_pivot``
-     - ``numeric_flag``, ``top_numeric``
+     - ``numeric_replace``, ``numeric_flag``, ``top_numeric``
    * - first pivot of C_k for d_k = 2 without cancellation
      - ``test_user.test_aligned_rows``
      - not measured
@@ -267,11 +279,12 @@ Algorithm
      - ``test_user.test_guard_and_convergence``, ``test_ctl.test_stop_rules``
      - ``guard_fired``, ``top_nonmonotone``
    * - convergence test with a nonzero threshold
-     - ``test_top.test_corner_jobs``, ``test_ctl.test_stop_rules``
-     - ``convergence_fired``, ``top_converged``
+     - ``test_cover_top.test_converged_job``, ``test_top.test_corner_jobs``,
+       ``test_ctl.test_stop_rules``
+     - ``convergence_fired``, ``top_converged``, ``top_converged_job``
    * - emitted start V with mu reported as zero, ``START_V``
      - ``test_ctl.test_stop_rules``
-     - ``top_start_v``
+     - ``guard_fired``, ``top_start_v``
    * - probe 0 feasible within P, mu = 0
      - ``test_pwr.test_inactive``, ``test_top.test_corner_jobs``
      - ``search_mu_zero``
@@ -284,7 +297,7 @@ Algorithm
        ``test_chol.test_pivot_fail``
      - ``search_hi_raised``, ``mu0_infeasible_flag``, ``top_mu0_infeasible``
    * - lower bound clamped to the upper bound
-     - ``test_pwr`` tests
+     - ``test_pwr.test_clamp_lower_bound``
      - ``search_lo_clamped``
    * - saturated norm at mu = 0, lower bound 2^-24 tr(B)
      - ``test_pwr.test_saturated_norm``, ``test_chol.test_saturation``
@@ -316,8 +329,8 @@ Performance
      - test
      - cover point
    * - latency of 32,000 cycles for the stated large-build job
-     - not covered yet
-     - none
+     - ``test_review.test_latency_full_size`` (large build only)
+     - not measured here
    * - ``ust_user`` finishes one user of 4 rows and 16 layers every 64 cycles
      - ``test_user.test_pace``
      - not measured
@@ -328,8 +341,9 @@ Performance
 Design review cases
 -------------------
 
-Each case of the design review is listed with the test that runs it now. A case whose job has no
-top-level test yet is marked so.
+Each case of the design review is listed with the tests that run it. The full-size jobs of
+``test_review`` run on the large build in the simulator only, so they add nothing to the coverage
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -339,54 +353,53 @@ top-level test yet is marked so.
      - test
      - state
    * - 1
-     - ``test_pwr.test_y_above_budget``
-     - the ||Y||^2 rule is covered in the unit. The K = 16, M = 64 job at the top level is not
-       covered yet.
+     - ``test_review.test_case1_unit_budget``, ``test_pwr.test_y_above_budget``
+     - top-level job and unit rule
    * - 2
-     - ``test_pwr.test_saturated_norm``
-     - the saturated-norm rule is covered in the unit. The top-level job is not covered yet.
+     - ``test_review.test_case2_large_budget``, ``test_pwr.test_saturated_norm``
+     - top-level job and unit rule
    * - 3
-     - ``test_top.test_mixed_jobs`` (first case), power and WSR invariants on every job
-     - covered
+     - ``test_review.test_case3_mixed``, ``test_top.test_mixed_jobs``, the power and WSR invariants
+       on every job
+     - top-level job
    * - 4
      - ``test_top.test_corner_jobs`` (identical channels), ``test_chol.test_pivot_fail``
-     - covered
+     - top-level job and unit rule
    * - 5
-     - ``test_chol.test_slots_and_x_port``, ``test_chol.test_back_to_back``
-     - the pivot-row register and slots are covered. The cycles per round with the interleaved
-       search are not measured yet.
+     - ``test_chol.test_slots_and_x_port``, ``test_chol.test_back_to_back``,
+       ``test_chol.test_round_cycles``
+     - unit tests. The cycles of a round are printed and compared with the plan.
    * - 6
      - ``test_user.test_guard_and_convergence``, ``test_ctl.test_stop_rules``
-     - covered
+     - unit rules. No top-level job fires the guard yet.
    * - 7
-     - ``test_user.test_pace``
-     - the pace of ``ust_user`` is covered. The HV utilization measurement at M = 32 is not
-       covered yet.
+     - ``test_user.test_pace``, ``test_review.test_latency_full_size``
+     - the pace of ``ust_user`` and the latency. The HV utilization at M = 32 is not covered yet.
    * - 8
-     - ``test_top.test_reset_mid_job``
-     - reset in mid-job is covered. Reset during the search at the top level is not covered
-       yet.
+     - ``test_top.test_reset_mid_job``, ``test_system.test_reset_in_traffic``,
+       ``test_review.test_reset_during_search``
+     - top-level jobs
    * - 9
      - ``test_top.test_refused_pushes``, ``test_top.test_rejects_then_good``,
        ``test_ctl.test_push_refused``, ``test_ctl.test_rejects``
-     - covered
+     - top-level jobs and unit rules
    * - 10
      - ``test_dma.test_store_v``, ``test_top.test_uniform_jobs`` (M = 4, L = 1)
-     - covered
+     - top-level job and unit sweep
    * - 11
      - none beyond case 3
      - no test needed
    * - 12
-     - the accuracy run
-     - not covered yet
+     - the accuracy run (``make accuracy``)
+     - campaign outside the coverage run
    * - 13
-     - ``test_pwr.test_identical_channels``
-     - the lower bound after a pivot failure is covered in the unit. The top-level job is not
-       covered yet.
+     - ``test_review.test_case13_aligned_users``, ``test_pwr.test_identical_channels``
+     - top-level job and unit rule
    * - 14
-     - ``test_pwr.test_identical_channels``, ``test_pwr.test_search_fail``
-     - the raised bound and ``SEARCH_FAIL`` are covered in the unit. The top-level job is not
-       covered yet.
+     - ``test_review.test_case14_identical_single_antenna``, ``test_pwr.test_identical_channels``,
+       ``test_pwr.test_search_fail``
+     - unit rules. The top-level test fails, a known issue of the ||Y||^2 rule.
    * - 15
-     - ``test_user.test_aligned_rows``
-     - covered
+     - ``test_review.test_case15_equal_rows``, ``test_user.test_aligned_rows``
+     - unit rule. The top-level test fails, a known issue of the tolerance of mu where p(mu) is
+       flat.

@@ -319,6 +319,8 @@ def broken(bench, reason, seed):
         job.m = 3
     elif reason == um.RJ_K:
         job.word_overrides[0] = job.desc_words()[0] & ~(0x1F << 8)
+    elif reason == um.RJ_NRX:
+        job.word_overrides[16] = (job.desc_words()[16] & ~0x7) | 5
     elif reason == um.RJ_NSTR:
         job.users = [(2, 1), (1, 2)]
     elif reason == um.RJ_LAYERS:
@@ -326,10 +328,16 @@ def broken(bench, reason, seed):
         job.alpha, job.sigma2 = job.alpha + [1.0], job.sigma2 + [1.0]
     elif reason == um.RJ_ITERS:
         job.iters = 9
+    elif reason == um.RJ_ROUNDS:
+        job.word_overrides[0] = job.desc_words()[0] & ~(0xF << 20)
     elif reason == um.RJ_POWER:
         job.word_overrides[2] = 0xBF800000
+    elif reason == um.RJ_ALPHA:
+        job.word_overrides[17] = 0
     elif reason == um.RJ_SIGMA:
         job.word_overrides[18 + 4] = 0
+    elif reason == um.RJ_THRESH:
+        job.word_overrides[3] = 0xBF800000
     elif reason == um.RJ_H_ADDR:
         job.addr_overrides["h"] = job.h_addr + 0x20
     elif reason == um.RJ_V_ADDR:
@@ -344,8 +352,9 @@ async def test_rejects_then_good(dut):
     bench = await fresh(dut)
     await bench.start()
     failures = []
-    reasons = [um.RJ_M, um.RJ_K, um.RJ_NSTR, um.RJ_LAYERS, um.RJ_ITERS, um.RJ_POWER, um.RJ_SIGMA,
-               um.RJ_H_ADDR, um.RJ_V_ADDR, um.RJ_REC_ADDR]
+    reasons = [um.RJ_M, um.RJ_K, um.RJ_NRX, um.RJ_NSTR, um.RJ_LAYERS, um.RJ_ITERS, um.RJ_ROUNDS,
+               um.RJ_POWER, um.RJ_ALPHA, um.RJ_SIGMA, um.RJ_THRESH, um.RJ_H_ADDR, um.RJ_V_ADDR,
+               um.RJ_REC_ADDR]
     for i, reason in enumerate(reasons):
         bad = broken(bench, reason, 30 + i)
         good = uniform_job(bench, 50 + i, 4 + (i % 3) * 2, 1 + i % 2, 2, 1, iters=2, rounds=3)

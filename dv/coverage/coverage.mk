@@ -1,0 +1,117 @@
+COV_DIR ?= $(ROOT)/build/coverage
+COV_JOBS ?= $(shell nproc)
+COV_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_VERILATOR_ARGS := --assert --timing --coverage-line -Wno-fatal
+
+# run sources
+COV_INC_LARGE := +incdir+$(ROOT)/rtl/include +incdir+$(ROOT)/rtl/build/large
+COV_INC_SMALL := +incdir+$(ROOT)/rtl/include +incdir+$(ROOT)/rtl/build/small
+COV_LIB := -F $(ROOT)/rtl/lib/lib.f
+COV_RAM := -F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/ram/sim/sim.f
+COV_UNIT := $(ROOT)/dv/unit
+
+# the top-level tests run one to a process on a shared model, so the longest test sets the time
+COV_TOP_TESTS := $(shell sed -n '/^@cocotb.test/{n;s/^async def \([a-z0-9_]*\).*/\1/p}' $(ROOT)/dv/top/test_top.py)
+COV_SYSTEM_TESTS := $(shell sed -n '/^@cocotb.test/{n;s/^async def \([a-z0-9_]*\).*/\1/p}' $(ROOT)/dv/top/test_system.py)
+COV_TOP_RUNS := $(addprefix top-small-,$(COV_TOP_TESTS)) $(addprefix top-small-system-,$(COV_SYSTEM_TESTS))
+COV_UNIT_RUNS := lib mac-small mac-large chol-small chol-large ctl-small ctl-large dma-small dma-large \
+  mem-ram mem-small mem-large pwr-small pwr-large user-small user-large
+COV_RUNS := $(COV_TOP_RUNS) top-small-cover $(COV_UNIT_RUNS)
+COV_TOP_BUILD := $(COV_DIR)/top-small-build/sim_build
+
+.PHONY: coverage coverage-runs coverage-build-top-small $(addprefix coverage-run-,$(COV_RUNS))
+
+# $(call cov_make,folder,toplevel,sources,test module,python path,plusargs,model folder,make goal,
+#   make words,model build words)
+cov_make = cd $(1) && PYTHONPATH=$(5) COCOTB_RANDOM_SEED=$(SIM_SEED) \
+	  OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 \
+	  COMPILE_ARGS="$(3) $(COV_VERILATOR_ARGS)" COCOTB_PLUSARGS="$(6)" \
+	  $(MAKE) --no-print-directory -f $$(cocotb-config --makefiles)/Makefile.sim SIM=verilator \
+	  TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(2) COCOTB_TEST_MODULES=$(4) $(9) \
+	  COCOTB_RESULTS_FILE=results.xml SIM_BUILD=$(7) VERILOG_SOURCES= BUILD_ARGS="$(COV_OPT) $(10)" $(8) \
+	  > sim.log 2>&1
+
+# $(call cov_cocotb,run,toplevel,sources,test module,python path,plusargs)
+define cov_cocotb
+	@rm -rf $(COV_DIR)/$(1) && mkdir -p $(COV_DIR)/$(1)
+	@$(call cov_make,$(COV_DIR)/$(1),$(2),$(3),$(4),$(5),$(6),sim_build); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage run $(1) exited $$rc, see $(COV_DIR)/$(1)/sim.log"; exit 1; fi
+	@echo "coverage run $(1) done"
+endef
+
+COV_TOP_PATH = $(ROOT)/dv/top:$(ROOT)/dv/model
+
+# The model of every top-level run compiles with jobs of its own rather than from the shared pool,
+# because it is on the longest path and the unit runs would otherwise take most of the slots.
+coverage-build-top-small:
+	@rm -rf $(COV_DIR)/top-small-build && mkdir -p $(COV_DIR)/top-small-build
+	@$(call cov_make,$(COV_DIR)/top-small-build,ust_top,-F $(ROOT)/dv/sim_small.f,test_top,$(COV_TOP_PATH),,$(COV_TOP_BUILD),$(COV_TOP_BUILD)/Vtop,,-j$(COV_JOBS)); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage build of ust_top exited $$rc, see $(COV_DIR)/top-small-build/sim.log"; exit 1; fi
+	@echo "coverage build top-small done"
+
+$(addprefix coverage-run-top-small-,$(COV_TOP_TESTS)): coverage-run-top-small-%: coverage-build-top-small
+	@rm -rf $(COV_DIR)/top-small-$* && mkdir -p $(COV_DIR)/top-small-$*
+	@$(call cov_make,$(COV_DIR)/top-small-$*,ust_top,-F $(ROOT)/dv/sim_small.f,test_top,$(COV_TOP_PATH),,$(COV_TOP_BUILD),,COCOTB_TEST_FILTER=$*); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage run top-small-$* exited $$rc, see $(COV_DIR)/top-small-$*/sim.log"; exit 1; fi
+	@echo "coverage run top-small-$* done"
+
+$(addprefix coverage-run-top-small-system-,$(COV_SYSTEM_TESTS)): coverage-run-top-small-system-%: coverage-build-top-small
+	@rm -rf $(COV_DIR)/top-small-system-$* && mkdir -p $(COV_DIR)/top-small-system-$*
+	@$(call cov_make,$(COV_DIR)/top-small-system-$*,ust_top,-F $(ROOT)/dv/sim_small.f,test_system,$(COV_TOP_PATH),,$(COV_TOP_BUILD),,COCOTB_TEST_FILTER=$*); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage run top-small-system-$* exited $$rc, see $(COV_DIR)/top-small-system-$*/sim.log"; exit 1; fi
+	@echo "coverage run top-small-system-$* done"
+
+# top-level cases of the test plan that test_top does not reach
+coverage-run-top-small-cover: coverage-build-top-small
+	@rm -rf $(COV_DIR)/top-small-cover && mkdir -p $(COV_DIR)/top-small-cover
+	@$(call cov_make,$(COV_DIR)/top-small-cover,ust_top,-F $(ROOT)/dv/sim_small.f,test_cover_top,$(ROOT)/dv/coverage:$(COV_TOP_PATH),,$(COV_TOP_BUILD)); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage run top-small-cover exited $$rc, see $(COV_DIR)/top-small-cover/sim.log"; exit 1; fi
+	@echo "coverage run top-small-cover done"
+
+coverage-run-lib:
+	$(call cov_cocotb,lib,tb_lib,$(COV_INC_LARGE) $(COV_LIB) $(COV_UNIT)/lib/tb_lib.v,test_lib,$(COV_UNIT)/lib:$(ROOT)/dv/model)
+
+COV_MAC = $(COV_LIB) -F $(ROOT)/rtl/mac/mac.f -F $(ROOT)/dv/checkers/mac/mac.f
+coverage-run-mac-small coverage-run-mac-large: coverage-run-mac-%:
+	$(call cov_cocotb,mac-$*,ust_mac,$(COV_INC_$(call cov_upper,$*)) $(COV_MAC),test_mac,$(COV_UNIT)/mac:$(ROOT)/dv/model)
+
+COV_CHOL = $(COV_LIB) $(COV_RAM) -F $(ROOT)/rtl/chol/chol.f -F $(ROOT)/dv/checkers/chol/chol.f $(COV_UNIT)/chol/tb_chol.v
+coverage-run-chol-small coverage-run-chol-large: coverage-run-chol-%:
+	$(call cov_cocotb,chol-$*,tb_chol,$(COV_INC_$(call cov_upper,$*)) $(COV_CHOL),test_chol,$(COV_UNIT)/chol:$(ROOT)/dv/model)
+
+COV_CTL = -F $(ROOT)/rtl/ctl/ctl.f -F $(ROOT)/dv/checkers/ctl/ctl.f
+coverage-run-ctl-small coverage-run-ctl-large: coverage-run-ctl-%:
+	$(call cov_cocotb,ctl-$*,ust_ctl,$(COV_INC_$(call cov_upper,$*)) $(COV_CTL),test_ctl,$(COV_UNIT)/ctl,+ust_build=$*)
+
+COV_DMA = $(COV_LIB) -F $(ROOT)/rtl/dma/dma.f -F $(ROOT)/dv/checkers/dma/dma.f
+coverage-run-dma-small coverage-run-dma-large: coverage-run-dma-%:
+	$(call cov_cocotb,dma-$*,ust_dma,$(COV_INC_$(call cov_upper,$*)) $(COV_DMA),test_dma,$(COV_UNIT)/dma:$(ROOT)/dv/model)
+
+coverage-run-mem-ram:
+	$(call cov_cocotb,mem-ram,tb_ram,$(COV_RAM) $(COV_UNIT)/mem/tb_ram.v,test_ram,$(COV_UNIT)/mem)
+
+COV_MEM = $(COV_LIB) $(COV_RAM) -F $(ROOT)/rtl/mem/mem.f -F $(ROOT)/dv/checkers/mem/mem.f
+coverage-run-mem-large coverage-run-mem-small: coverage-run-mem-%:
+	$(call cov_cocotb,mem-$*,ust_mem,$(COV_INC_$(call cov_upper,$*)) $(COV_MEM),test_mem,$(COV_UNIT)/mem:$(ROOT)/dv/model)
+
+COV_PWR = $(COV_LIB) -F $(ROOT)/rtl/pwr/pwr.f -F $(ROOT)/dv/checkers/pwr/pwr.f
+coverage-run-pwr-small coverage-run-pwr-large: coverage-run-pwr-%:
+	$(call cov_cocotb,pwr-$*,ust_pwr,$(COV_INC_$(call cov_upper,$*)) $(COV_PWR),test_pwr,$(COV_UNIT)/pwr:$(ROOT)/dv/model)
+
+COV_USER = $(COV_LIB) $(COV_RAM) -F $(ROOT)/rtl/user/user.f -F $(ROOT)/dv/checkers/user/user.f
+coverage-run-user-small coverage-run-user-large: coverage-run-user-%:
+	$(call cov_cocotb,user-$*,ust_user,$(COV_INC_$(call cov_upper,$*)) $(COV_USER),test_user,$(COV_UNIT)/user:$(ROOT)/dv/model)
+
+cov_upper = $(if $(filter large,$(1)),LARGE,SMALL)
+
+# the top-level runs come first, so they start as soon as their model is built
+coverage-runs: $(addprefix coverage-run-,$(COV_RUNS))
+
+coverage:
+	rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs; runs=$$?; \
+	$(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR) --runs "$(COV_RUNS)" \
+	  --top-runs "$(COV_TOP_RUNS) top-small-cover" --exclusions dv/coverage/exclusions.txt \
+	  --cover-points dv/coverage/cover_points.txt > $(COV_DIR)/report.txt; report=$$?; \
+	cat $(COV_DIR)/report.txt; \
+	if [ $$runs -ne 0 ] || [ $$report -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
