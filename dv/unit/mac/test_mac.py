@@ -453,6 +453,16 @@ async def test_hv_full_size(dut):
                   f" to last write, utilization {100 * util:.1f}% (target {100 * UTIL_TARGET:.0f}%)")
     if util < UTIL_TARGET:
         fails.append(f"HV utilization {100 * util:.1f}% below {100 * UTIL_TARGET:.0f}%")
+
+    # half the antennas at full rows and layers, reported beside the target
+    if tb.m_max > 32:
+        job = make_job(32, tb.n_max, tb.l_max)
+        fill_job_data(tb, job)
+        fails += await do_op(tb, MOP_HV, job, hbuf=0, vbuf=0)
+        span = tb.last_write - tb.first_read + 1
+        util = job.n * job.l * job.m / (tb.lanes * span)
+        dut._log.info(f"HV at M = 32 {job}: {tb.op_cycles} cycles start to done, utilization"
+                      f" {100 * util:.1f}%")
     report(dut, fails)
 
 
