@@ -228,7 +228,9 @@ User unit
 ---------
 
 ``ctl_user_start`` with ``ctl_user_iter`` (1 to 8) is pulsed when the HV op of the iteration
-starts. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows, reading them through
+starts. A front end of four multiply-add lanes forms R' for two users at a time from the HV rows,
+and two microprogrammed cores, each with one complex multiplier, one complex adder, one rsqrt and
+one log2, finish groups of four users in turn. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows, reading them through
 ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*`` and ``chol_d_*`` reads,
 and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``, ``user_converged`` and
 ``user_numeric``. The guard and convergence flags are zero in iteration 1, and convergence is
@@ -255,7 +257,11 @@ Solver and search
 
 ``ust_pwr`` starts a probe with ``pwr_chol_start``, ``pwr_chol_slot`` and ``pwr_chol_mu``.
 ``ust_chol`` loads A = B + mu I from GRAM and D through ``chol_d_*``, factors, solves and
-pulses ``chol_done`` with these results.
+pulses ``chol_done`` with these results. Up to three probes run at once, each on its own pivot
+unit, scaler and norm accumulators, and share two row-operation units (one in the small build)
+that take their operations from different probes. One GRAM load serves every probe waiting with
+the same L. Probes may finish in another order than they started, and done pulses are at least
+two cycles apart. The job context must hold while probes are in flight.
 
 .. list-table::
    :header-rows: 1
@@ -302,11 +308,13 @@ pass runs. A pass runs when p is positive and either the force input is set or p
 DMA
 ---
 
-``ctl_dma_start`` with ``ctl_dma_cmd``, ``ctl_dma_addr``, ``ctl_dma_buf`` and ``ctl_dma_record``
-runs one command, sampling its inputs and ``ctl_job_m``, ``ctl_job_n`` and ``ctl_job_l`` at the
-start. ``dma_done`` pulses at its end with ``dma_err`` set if any response was an error, and
-``dma_err`` holds until the next start. A command with an error still runs to the end of its
-bursts and drains every response, so the next command starts clean. A DESC command streams the 80 descriptor words as ``dma_desc_valid``, ``dma_desc_word`` and
+``ctl_dma_start`` with ``ctl_dma_cmd``, ``ctl_dma_addr``, ``ctl_dma_buf``, ``ctl_dma_record`` and
+the matrix size ``ctl_dma_rows`` by ``ctl_dma_cols`` (N x M for H, L x M for V) runs one command,
+sampling every input at the start, so a LOAD_H may belong to the job ahead while the context
+describes the running one. ``dma_done`` pulses at its end with ``dma_err`` set if any response was
+an error, and ``dma_err`` holds until the next start. A command with an error still runs to the
+end of its bursts and drains every response, so the next command starts clean. Up to 8 read and
+8 write bursts are outstanding. A DESC command streams the 80 descriptor words as ``dma_desc_valid``, ``dma_desc_word`` and
 ``dma_desc_data``. LOAD_H and LOAD_V convert the block-floating elements to fp24 and write them
 through ``dma_mem``. STORE_V reads V columns through ``dma_mem``, takes the column exponents from
 ``mem_vexp`` two cycles after its start and writes the layout of the interface specification,
@@ -318,10 +326,16 @@ Job sequence
 ------------
 
 ``ust_ctl`` runs each job through these phases. An error ends the job as the interface
-specification says.
+specification says. While a job computes, a second state machine fetches the next descriptor,
+validates it into a second context and, for a good job, loads its H into the other H buffer, so
+at most one job is ahead. A job ahead that is rejected or fails its reads waits with its status.
+The DMA runs one command at a time, the running job's commands winning a tie, and a command in
+progress is never pre-empted. The job ahead is in flight for ``CTRL.ENABLE`` and
+``STATUS.busy``, and a reset drops it.
 
 1. DESC, then validation. A rejected job goes to RECORD (or straight to retirement).
-2. LOAD_H into the H buffer. For a warm start, LOAD_V into V buffer 0.
+2. LOAD_H into its H buffer, done ahead when the job was prefetched. For a warm start, LOAD_V
+   into V buffer 0.
 3. START. Matched filter: MF into buffer 0. Warm start: SCALE with s = 1 to measure the power.
    Then the scale check (force for the matched filter) and SCALE if it asks for one.
 4. For i = 1 to I: HV with ``ust_user`` in parallel, then the guard and convergence tests, then
