@@ -140,8 +140,8 @@ Writes to read-only registers are ignored and answer OKAY. A read of ``PUSH`` re
      - ``CTRL``
      - RW
      - 0
-     - [0] ``ENABLE``. The sequencer starts a job only while it is set. Clearing it lets the job
-       in flight finish.
+     - [0] ``ENABLE``. The sequencer starts a job only while it is set. Clearing it lets the jobs
+       in flight finish: the running job and the one already taken ahead of it.
    * - 0x014
      - ``STATUS``
      - RO
@@ -211,7 +211,8 @@ Jobs
 
 A job is described by a descriptor of 320 bytes at a 64-byte aligned address. Software writes
 the descriptor, the channel and, for a warm start, the start precoder into memory, then writes
-the descriptor address to ``PUSH``. The block runs jobs one at a time in queue order. For each
+the descriptor address to ``PUSH``. The block runs jobs one at a time in queue order, and
+while one computes it reads and checks the next descriptor and loads that job's channel. For each
 job it reads the descriptor, validates it, reads the channel, computes, writes the precoder and
 then the result record, waits for every write response, and then adds ``{tag, status}`` to the
 completion FIFO and sets ``IRQ_STATUS[0]``. Every descriptor pushed and not dropped by a reset
