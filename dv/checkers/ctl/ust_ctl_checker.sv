@@ -30,6 +30,7 @@ module ust_ctl_checker (
     ctl_layer_user,
     ctl_dma_start,
     ctl_dma_cmd,
+    ctl_dma_addr,
     dma_done,
     ctl_mac_start,
     mac_done,
@@ -41,12 +42,17 @@ module ust_ctl_checker (
     pwr_scale_done,
     ctl_mem_vexp_clear,
     reg_q_push,
+    reg_q_addr,
     seq_q_pop,
+    q_head,
+    q_entry,
     q_level,
     q_full,
     q_empty,
     seq_comp_push,
+    seq_comp_data,
     reg_comp_pop,
+    comp_head,
     comp_level,
     comp_full,
     comp_empty,
@@ -60,6 +66,11 @@ module ust_ctl_checker (
   `include "ust_fmt.vh"
   `include "ust_ops.vh"
   `include "ust_regs.vh"
+
+  localparam Q_ADDR_W = 26;
+  localparam TAG_W = 16;
+  localparam STW_W = 22;
+  localparam COMP_W = TAG_W + STW_W;
 
   input clk;
   input rst_n;
@@ -92,6 +103,7 @@ module ust_ctl_checker (
   input [UST_USER_W*UST_L_MAX-1:0] ctl_layer_user;
   input ctl_dma_start;
   input [2:0] ctl_dma_cmd;
+  input [31:0] ctl_dma_addr;
   input dma_done;
   input ctl_mac_start;
   input mac_done;
@@ -103,12 +115,17 @@ module ust_ctl_checker (
   input pwr_scale_done;
   input ctl_mem_vexp_clear;
   input reg_q_push;
+  input [Q_ADDR_W-1:0] reg_q_addr;
   input seq_q_pop;
+  input [Q_ADDR_W-1:0] q_head;
+  input [Q_ADDR_W-1:0] q_entry[UST_QUEUE_DEPTH];
   input [5:0] q_level;
   input q_full;
   input q_empty;
   input seq_comp_push;
+  input [COMP_W-1:0] seq_comp_data;
   input reg_comp_pop;
+  input [COMP_W-1:0] comp_head;
   input [5:0] comp_level;
   input comp_full;
   input comp_empty;
@@ -191,6 +208,156 @@ module ust_ctl_checker (
   a_comp_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1
       |=> comp_level == $past(comp_level) + $past(seq_comp_push) - $past(reg_comp_pop));
+
+  // shadow of the descriptor queue and the completion fifo
+  logic [Q_ADDR_W-1:0] queue_model[UST_QUEUE_DEPTH];
+  logic [4:0] queue_rd;
+  logic [5:0] queue_count;
+  logic [Q_ADDR_W-1:0] fetch_addr;
+  logic [COMP_W-1:0] comp_model[UST_COMP_DEPTH];
+  logic [4:0] comp_rd;
+  logic [5:0] comp_count;
+  wire [Q_ADDR_W-1:0] queue_first = queue_model[queue_rd];
+  wire [COMP_W-1:0] comp_first = comp_model[comp_rd];
+
+  // register port model, a write runs once both its address and data are held
+  logic aw_held;
+  logic [9:0] aw_word;
+  logic w_held;
+  logic [31:0] w_data;
+  logic [3:0] w_strb;
+  logic b_is_push;
+  logic b_push_ok;
+  logic ar_held;
+  logic [9:0] ar_word;
+  logic r_check;
+  logic [31:0] r_expect;
+
+  wire wr_exec = aw_held && w_held;
+  wire [31:0] w_value = w_data & {{8{w_strb[3]}}, {8{w_strb[2]}}, {8{w_strb[1]}}, {8{w_strb[0]}}};
+  wire push_write = wr_exec && aw_word == UST_REG_PUSH[11:2] && w_strb != 4'd0;
+  wire push_ok = push_write && queue_count != UST_QUEUE_DEPTH && w_value[5:0] == 6'd0;
+  wire push_refused = push_write && !push_ok;
+  wire comp_take = ar_held && ar_word == UST_REG_COMP_POP[11:2] && comp_count != 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held <= 1'b0;
+      ar_held <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_held <= 1'b1;
+        aw_word <= s_axil_awaddr[11:2];
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_held <= 1'b1;
+        w_data <= s_axil_wdata;
+        w_strb <= s_axil_wstrb;
+      end
+      if (wr_exec) begin
+        aw_held <= 1'b0;
+        w_held <= 1'b0;
+        b_is_push <= push_write;
+        b_push_ok <= push_ok;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_held <= 1'b1;
+        ar_word <= s_axil_araddr[11:2];
+      end
+      if (ar_held) ar_held <= 1'b0;
+    end
+  end
+
+  // shadow fifos, filled from the register port and the sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_rd <= '0;
+      queue_count <= '0;
+      comp_rd <= '0;
+      comp_count <= '0;
+    end else begin
+      if (push_ok) queue_model[queue_rd+queue_count[4:0]] <= w_value[31:6];
+      if (seq_q_pop && queue_count != 0) begin
+        queue_rd <= queue_rd + 1'b1;
+        fetch_addr <= queue_first;
+      end
+      queue_count <= queue_count + push_ok - (seq_q_pop && queue_count != 0);
+
+      if (seq_comp_push && comp_count != UST_COMP_DEPTH)
+        comp_model[comp_rd+comp_count[4:0]] <= seq_comp_data;
+      if (comp_take) comp_rd <= comp_rd + 1'b1;
+      comp_count <= comp_count + (seq_comp_push && comp_count != UST_COMP_DEPTH) - comp_take;
+    end
+  end
+
+  // expected read data of the queue and completion registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_check <= 1'b0;
+    end else if (ar_held) begin
+      r_check <= 1'b1;
+      case (ar_word)
+        UST_REG_QLEVEL[11:2]: r_expect <= {26'd0, queue_count};
+        UST_REG_COMP_STATUS[11:2]:
+        r_expect <= (comp_count == 0) ? 32'd0 : {10'd0, comp_first[STW_W-1:0]};
+        UST_REG_COMP_POP[11:2]:
+        r_expect <= (comp_count == 0) ? 32'd0 : {1'b1, 15'd0, comp_first[COMP_W-1:STW_W]};
+        default: r_check <= 1'b0;
+      endcase
+    end
+  end
+
+  // queue entries before a refused push, compared whole
+  logic [Q_ADDR_W-1:0] entry_before[UST_QUEUE_DEPTH];
+  logic [5:0] level_before;
+  logic popped_before;
+  logic entries_kept;
+  always_ff @(posedge clk) begin
+    entry_before <= q_entry;
+    level_before <= q_level;
+    popped_before <= seq_q_pop && !q_empty;
+  end
+  always_comb begin
+    entries_kept = 1'b1;
+    for (int i = 0; i < UST_QUEUE_DEPTH; i++)
+      if (q_entry[i] !== entry_before[i]) entries_kept = 1'b0;
+  end
+
+  // push accepted as the register map defines it, and answered so
+  a_push :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_q_push == push_ok);
+  a_push_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ok |-> reg_q_addr == w_value[31:6]);
+  a_push_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && b_is_push
+      |-> s_axil_bresp == (b_push_ok ? 2'b00 : 2'b10));
+  a_refused_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) push_refused |=> entries_kept);
+  a_refused_level :
+  assert property (@(posedge clk) disable iff (!rst_n) push_refused
+      |=> q_level == level_before - popped_before);
+
+  // every entry leaves once, in push order and with its value
+  a_q_shadow_level :
+  assert property (@(posedge clk) disable iff (!rst_n) q_level == queue_count);
+  a_q_order :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_q_pop
+      |-> queue_count != 0 && q_head == queue_first);
+  a_q_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_q_pop |=> ctl_dma_start
+      && ctl_dma_cmd == UST_DCMD_DESC && ctl_dma_addr == {fetch_addr, 6'd0});
+  a_c_shadow_level :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_level == comp_count);
+  a_c_order :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_comp_pop |-> comp_head == comp_first);
+
+  // completions leave only through a COMP_POP read, and reads return the model
+  a_c_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_comp_pop == comp_take);
+  a_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && r_check
+      |-> s_axil_rdata == r_expect);
 
   // one command in flight per unit
   logic dma_open;

@@ -2,7 +2,10 @@ module ust_dma_checker (
     clk,
     rst_n,
     ctl_dma_start,
+    ctl_dma_cmd,
     ctl_dma_addr,
+    ctl_dma_rows,
+    ctl_dma_cols,
     dma_done,
     dma_desc_valid,
     dma_mem_req,
@@ -53,6 +56,7 @@ module ust_dma_checker (
   `include "ust_build.vh"
   `include "ust_fmt.vh"
   `include "ust_ops.vh"
+  `include "ust_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BEAT_BYTES = UST_AXI_DW / 8;
@@ -64,14 +68,21 @@ module ust_dma_checker (
   localparam Q_W = 4;
   localparam CNT_W = 8;
   localparam WF_DEPTH = 8;
+  localparam HDR_BEATS = 64 / BEAT_BYTES;
+  localparam REC_BEATS = UST_REC_WORDS * 32 / UST_AXI_DW;
+  localparam DESC_BEATS = UST_DESC_WORDS * 4 / BEAT_BYTES;
+  localparam TOTAL_W = 16;
 
   input clk;
   input rst_n;
   input ctl_dma_start;
+  input [2:0] ctl_dma_cmd;
   // only the alignment of the command address is checked
   /* verilator lint_off UNUSEDSIGNAL */
   input [31:0] ctl_dma_addr;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [UST_DIM_W-1:0] ctl_dma_rows;
+  input [UST_DIM_W-1:0] ctl_dma_cols;
   input dma_done;
   input dma_desc_valid;
   input dma_mem_req;
@@ -312,6 +323,58 @@ module ust_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n) dma_done |->
       rd_out == 0 && wr_out == 0 && aw_count == w_count)
   else $error("ust_dma: done with a burst, a W beat or a response still owed");
+
+  // beat totals of the command in flight
+  logic cmd_open;
+  logic [TOTAL_W-1:0] rd_expect;
+  logic [TOTAL_W-1:0] wr_expect;
+  logic [TOTAL_W-1:0] rd_beats;
+  logic [TOTAL_W-1:0] wr_beats;
+  wire [TOTAL_W-1:0] cmd_elems = ctl_dma_rows * ctl_dma_cols;
+  wire [TOTAL_W-1:0] cmd_elem_beats = (cmd_elems + BEAT_ELEMS - 1) / BEAT_ELEMS;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_open  <= 1'b0;
+      rd_expect <= '0;
+      wr_expect <= '0;
+      rd_beats  <= '0;
+      wr_beats  <= '0;
+    end else if (ctl_dma_start) begin
+      cmd_open <= 1'b1;
+      case (ctl_dma_cmd)
+        UST_DCMD_DESC: rd_expect <= DESC_BEATS;
+        UST_DCMD_LOAD_H, UST_DCMD_LOAD_V: rd_expect <= HDR_BEATS + cmd_elem_beats;
+        default: rd_expect <= '0;
+      endcase
+      case (ctl_dma_cmd)
+        UST_DCMD_STORE_V: wr_expect <= 1 + cmd_elem_beats;
+        UST_DCMD_RECORD: wr_expect <= REC_BEATS;
+        default: wr_expect <= '0;
+      endcase
+      rd_beats <= '0;
+      wr_beats <= '0;
+    end else begin
+      if (dma_done) cmd_open <= 1'b0;
+      rd_beats <= rd_beats + r_fire;
+      wr_beats <= wr_beats + w_fire;
+    end
+  end
+
+  a_rd_end :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_done && cmd_open |->
+      rd_out == 0 && rd_beats == rd_expect)
+  else $error("ust_dma: done with %0d of %0d read beats", $sampled(rd_beats), $sampled(rd_expect));
+  a_wr_end :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_done && cmd_open |->
+      aw_count == b_count && w_count == b_count && w_beat == 0 && wr_beats == wr_expect)
+  else $error("ust_dma: done with %0d of %0d write beats or a response owed", $sampled(wr_beats),
+      $sampled(wr_expect));
+  a_ready_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_open |->
+      !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+  else $error("ust_dma: request or ready outside a command");
+
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dma_done |=> !dma_done)
   else $error("ust_dma: done longer than one cycle");

@@ -105,6 +105,9 @@ module ust_mac_checker (
   a_drain_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       mac_drn_valid |-> slot_state[drn_idx] == SLOT_FULL);
+  a_drain_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_drn_valid && mac_drn_final && mac_cap_valid |-> cap_idx != drn_idx);
   a_drain_layer_ops :
   assert property (@(posedge clk) disable iff (!rst_n) mac_drn_valid |-> mac_seq_fam_a);
   a_done_all_drained :
