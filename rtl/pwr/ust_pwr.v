@@ -204,7 +204,6 @@ module ust_pwr (
   reg [W-1:0] pwr_hi;
   reg pwr_hi_initial;
   reg pwr_inc_valid;
-  reg [SLOT_W-1:0] pwr_inc;
   reg [W+1:0] pwr_span;
   reg [W-1:0] pwr_probe_mu[1:3];
   reg [SLOT_W-1:0] pwr_probe_slot[1:3];
@@ -378,7 +377,7 @@ module ust_pwr (
   wire final_issue = (pwr_state == ST_FINAL) && pwr_hi_initial;
   wire probe0_issue = (pwr_state == ST_PROBE0);
   wire [1:0] round_q = pwr_issued + 2'd1;
-  wire [SLOT_W-1:0] pwr_final_slot = probe_slot(2'd0, pwr_inc_valid, pwr_inc);
+  wire [SLOT_W-1:0] pwr_final_slot = probe_slot(2'd0, pwr_inc_valid, pwr_x_slot);
 
   assign pwr_chol_start = chol_ready && (round_issue || final_issue || probe0_issue);
   assign pwr_chol_slot = round_issue ? pwr_probe_slot[round_q] : final_issue ? pwr_final_slot :
@@ -405,7 +404,6 @@ module ust_pwr (
       pwr_issued <= 2'd0;
       pwr_hi_initial <= 1'b0;
       pwr_inc_valid <= 1'b0;
-      pwr_inc <= {SLOT_W{1'b0}};
       pwr_feas0 <= 1'b0;
       pwr_pivot0 <= 1'b0;
       pwr_done <= 1'b0;
@@ -555,13 +553,10 @@ module ust_pwr (
         ST_DECIDE: begin
           pwr_round <= pwr_round + 4'd1;
           if (slot_ok[slot_q1]) begin
-            pwr_inc <= slot_q1;
             pwr_x_slot <= slot_q1;
           end else if (slot_ok[slot_q2]) begin
-            pwr_inc <= slot_q2;
             pwr_x_slot <= slot_q2;
           end else if (slot_ok[slot_q3]) begin
-            pwr_inc <= slot_q3;
             pwr_x_slot <= slot_q3;
           end
           if (slot_ok[slot_q1] || slot_ok[slot_q2] || slot_ok[slot_q3]) begin
@@ -577,8 +572,7 @@ module ust_pwr (
         ST_FINAL: begin
           // the bracket's upper end already has its probe unless it is still the initial bound
           if (!pwr_hi_initial) begin
-            pwr_state  <= ST_DONE;
-            pwr_x_slot <= pwr_inc;
+            pwr_state <= ST_DONE;
           end else if (pwr_chol_start) begin
             pwr_state <= ST_FINAL_WAIT;
           end
@@ -687,7 +681,7 @@ module ust_pwr (
       pwr_probe_mu[2] <= pwr_lo + pwr_span[W:1];
       pwr_probe_mu[3] <= pwr_lo + span_three[W+1:2];
       for (slot_idx = 1; slot_idx <= 3; slot_idx = slot_idx + 1) begin
-        pwr_probe_slot[slot_idx] <= probe_slot(slot_idx[1:0] - 2'd1, pwr_inc_valid, pwr_inc);
+        pwr_probe_slot[slot_idx] <= probe_slot(slot_idx[1:0] - 2'd1, pwr_inc_valid, pwr_x_slot);
       end
     end
 

@@ -11,6 +11,6 @@ bind ust_pwr ust_pwr_chk u_pwr_chk (
     .chol_done(chol_done),
     .chol_done_slot(chol_done_slot),
     .pwr_inc_valid(pwr_inc_valid),
-    .pwr_inc(pwr_inc),
+    .pwr_inc(pwr_x_slot),
     .pwr_state(pwr_state)
 );
