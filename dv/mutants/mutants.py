@@ -22,6 +22,10 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 SHARES = {"lib": 3, "mem": 3, "mac": 4, "chol": 4, "user": 4, "pwr": 4, "ctl": 4, "dma": 4}
 SEED = 20261220
 
+# The first draw left 14 of the 30 rows in control logic, so a later draw adds control rows
+# alone, on a seed of its own, until half of the table is control.
+CONTROL_SEED = 20261221
+
 # fixed operator list, tried in this order on the expression part of a line
 OPERATORS = [
     ("==", "!="),
@@ -105,13 +109,13 @@ def excluded_lines(lines):
     return excluded
 
 
-def shuffled(lines, count, tag):
+def shuffled(lines, count, tag, seed=SEED):
     """Draw count lines with shuf, seeded so the draw is repeatable."""
     if not lines or count <= 0:
         return []
-    source = f"/tmp/mutant-seed-{SEED}-{tag}"
+    source = f"/tmp/mutant-seed-{seed}-{tag}"
     with open(source, "wb") as handle:
-        handle.write((f"{SEED}{tag}" * 4096).encode())
+        handle.write((f"{seed}{tag}" * 4096).encode())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
                             check=True)
@@ -129,27 +133,44 @@ def unit_files(unit):
     return names
 
 
+def line_pools(unit, taken):
+    """The unit's candidate lines not yet in the table, as file:line, by kind."""
+    pools = {"control": [], "data": []}
+    for name in unit_files(unit):
+        with open(os.path.join(ROOT, name)) as handle:
+            lines = handle.read().splitlines()
+        skip = excluded_lines(lines)
+        for number, text in enumerate(lines, start=1):
+            if (name, str(number)) in taken or number in skip or candidate(text) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            pools[kind].append(f"{name}:{number}")
+    return pools
+
+
+def new_row(row_id, unit, kind, pick):
+    name, number = pick.rsplit(":", 1)
+    with open(os.path.join(ROOT, name)) as handle:
+        text = handle.read().splitlines()[int(number) - 1]
+    return {"id": str(row_id), "unit": unit, "kind": kind, "file": name, "line": number,
+            "old": text.strip(), "new": mutate(text).strip(), "test": f"test-{unit}",
+            "status": "drawn"}
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     units = args.units or list(SHARES)
+    if args.control:
+        return draw_control(rows, taken, next_id, units, args.control)
     for unit in units:
         have = [row for row in rows if row["unit"] == unit]
         share = SHARES[unit] - len(have)
         if share <= 0:
             print(f"draw: {unit} has its share, skipped")
             continue
-        pools = {"control": [], "data": []}
-        for name in unit_files(unit):
-            with open(os.path.join(ROOT, name)) as handle:
-                lines = handle.read().splitlines()
-            skip = excluded_lines(lines)
-            for number, text in enumerate(lines, start=1):
-                if (name, str(number)) in taken or number in skip or candidate(text) is None:
-                    continue
-                kind = "control" if CONTROL_WORDS.search(text) else "data"
-                pools[kind].append(f"{name}:{number}")
+        pools = line_pools(unit, taken)
         have_control = sum(row["kind"] == "control" for row in have)
         control = max(0, (SHARES[unit] + 1) // 2 - have_control)
         control = min(control, share)
@@ -159,18 +180,32 @@ def draw(args):
             picks += shuffled([p for p in pools["control"] if p not in picks],
                               share - len(picks), unit + "x")
         for pick in picks:
-            name, number = pick.rsplit(":", 1)
-            with open(os.path.join(ROOT, name)) as handle:
-                text = handle.read().splitlines()[int(number) - 1]
-            _, old, new = candidate(text)
-            rows.append({"id": str(next_id), "unit": unit,
-                         "kind": "control" if pick in pools["control"] else "data",
-                         "file": name, "line": number, "old": text.strip(),
-                         "new": mutate(text).strip(), "test": f"test-{unit}",
-                         "status": "drawn"})
+            kind = "control" if pick in pools["control"] else "data"
+            rows.append(new_row(next_id, unit, kind, pick))
             next_id += 1
     write_table(rows)
     print(f"draw: {len(rows)} rows in the table")
+    return 0
+
+
+def draw_control(rows, taken, next_id, units, count):
+    """Add count rows on control lines, drawn in one shuf over the listed units."""
+    owner = {}
+    pool = []
+    for unit in units:
+        for pick in line_pools(unit, taken)["control"]:
+            owner[pick] = unit
+            pool.append(pick)
+    picks = shuffled(pool, count, "control-" + "-".join(units), CONTROL_SEED)
+    if len(picks) < count:
+        print(f"draw: only {len(picks)} control lines left in {' '.join(units)}")
+        return 1
+    for pick in picks:
+        rows.append(new_row(next_id, owner[pick], "control", pick))
+        next_id += 1
+    write_table(rows)
+    print(f"draw: {len(rows)} rows in the table")
+    return 0
 
 
 def mutate(text):
@@ -360,6 +395,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("units", nargs="*")
+    draw_parser.add_argument("--control", type=int, default=0, metavar="COUNT",
+                             help="add COUNT rows on control lines of the units, in one draw")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
