@@ -3,6 +3,13 @@ ROOT := $(CURDIR)
 .DEFAULT_GOAL := all
 BUILDS := large small
 
+# Verilator's models are compiled by clang, which precompiles the header of the top-level model
+# in seconds where GCC 12 took over ten minutes. Clang reads its own header with -include-pch.
+VERILATOR_CXX ?= clang++-14
+VERILATOR_CXX_ARGS = CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) \
+  $(if $(findstring clang,$(VERILATOR_CXX)),CFG_GCH_IF_CLANG=.gch CFG_CXXFLAGS_PCH_I=-include-pch \
+  USER_CPPFLAGS=-Wno-unknown-warning-option)
+
 include tools/sim.mk
 include tools/elab.mk
 

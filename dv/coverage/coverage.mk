@@ -29,7 +29,7 @@ cov_make = cd $(1) && PYTHONPATH=$(5) COCOTB_RANDOM_SEED=$(SIM_SEED) \
 	  COMPILE_ARGS="$(3) $(COV_VERILATOR_ARGS)" COCOTB_PLUSARGS="$(6)" \
 	  $(MAKE) --no-print-directory -f $$(cocotb-config --makefiles)/Makefile.sim SIM=verilator \
 	  TOPLEVEL_LANG=verilog COCOTB_TOPLEVEL=$(2) COCOTB_TEST_MODULES=$(4) $(9) \
-	  COCOTB_RESULTS_FILE=results.xml SIM_BUILD=$(7) VERILOG_SOURCES= BUILD_ARGS="$(COV_OPT) $(10)" $(8) \
+	  COCOTB_RESULTS_FILE=results.xml SIM_BUILD=$(7) VERILOG_SOURCES= BUILD_ARGS="$(COV_OPT) $(VERILATOR_CXX_ARGS) $(10)" $(8) \
 	  > sim.log 2>&1
 
 # $(call cov_cocotb,run,toplevel,sources,test module,python path,plusargs)

@@ -30,7 +30,7 @@ test-top-verilator:
 	  $(MAKE) -f $$(cocotb-config --makefiles)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  COCOTB_TOPLEVEL=ust_top COCOTB_TEST_MODULES=test_top COCOTB_TEST_FILTER=$(TOP_VERILATOR_TEST) \
 	  COCOTB_RESULTS_FILE=results.xml SIM_BUILD=sim_build VERILOG_SOURCES= \
-	  BUILD_ARGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  BUILD_ARGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(VERILATOR_CXX_ARGS)" \
 	  > sim.log 2>&1; rc=$$?; tail -n 4 sim.log; \
 	  if [ $$rc -ne 0 ]; then echo "verilator run exited $$rc, see build/top-verilator/sim.log"; exit 1; fi
 	$(PYTHON) dv/check_results.py $(ROOT)/build/top-verilator/results.xml
