@@ -19,7 +19,8 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
 
-.PHONY: all check lint elab test mutants mutants-prove clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all check ci ci-formal lint elab test mutants mutants-prove clean $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS))
 
 all: check
 
@@ -44,12 +45,26 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call check_team_tools)
 	$(call gate_elab,$(ROOT)/build/elab-$*,ust_top,$(ROOT)/rtl/ust_$*.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
 
+# the coverage runs write results files of their own, which their report reads
 test: $(UNIT_TESTS) $(TOP_TESTS)
-	$(PYTHON) dv/check_results.py $(wildcard build/*/results.xml build/*/*/results.xml)
+	$(PYTHON) dv/check_results.py $(filter-out build/coverage/%,$(wildcard build/*/results.xml build/*/*/results.xml))
 
-# deliberate test bugs of the units listed for CI, each on a copy of the tree
+# deliberate test bugs of the units listed for CI, each on a copy of the tree; under a parallel
+# make each run takes one of its jobs
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run
+
+# Every check of CI runs in one make, so that they share one pool of jobs. Prerequisites start in
+# the order listed, so the longest runs are named first.
+CI_LONGEST := coverage-build-top-small test-top-verilator mutants test-top test-review-case1 \
+  test-review test-review-case2 formal-task-ust_dma.both.bounded-18 \
+  formal-task-ust_dma.read.bounded-21 formal-task-ust_dma.write.bounded-18 \
+  formal-task-ust_mac.bmc.bounded-34 formal-task-ust_dma_burst.progress.induction
+
+ci: $(CI_LONGEST) test lint elab ci-formal ci-coverage
+
+ci-formal: $(FORMAL_TARGETS)
+	@echo "formal: all $(words $(FORMAL_TASKS)) tasks passed"
 
 # the equivalence proofs of the proved rows, run again; minutes each, so outside CI
 mutants-prove:

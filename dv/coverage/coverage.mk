@@ -20,7 +20,7 @@ COV_CLOSURE_RUNS := $(addprefix top-small-closure-,$(CLOSURE_SMALL_TESTS))
 COV_RUNS := $(COV_TOP_RUNS) top-small-cover $(COV_CLOSURE_RUNS) $(COV_UNIT_RUNS)
 COV_TOP_BUILD := $(COV_DIR)/top-small-build/sim_build
 
-.PHONY: coverage coverage-runs coverage-build-top-small $(addprefix coverage-run-,$(COV_RUNS))
+.PHONY: coverage ci-coverage coverage-runs coverage-build-top-small $(addprefix coverage-run-,$(COV_RUNS))
 
 # $(call cov_make,folder,toplevel,sources,test module,python path,plusargs,model folder,make goal,
 #   make words,model build words)
@@ -114,11 +114,18 @@ cov_upper = $(if $(filter large,$(1)),LARGE,SMALL)
 # the top-level runs come first, so they start as soon as their model is built
 coverage-runs: $(addprefix coverage-run-,$(COV_RUNS))
 
+cov_report = $(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR) --runs "$(COV_RUNS)" \
+	  --top-runs "$(COV_TOP_RUNS) top-small-cover $(COV_CLOSURE_RUNS)" --exclusions dv/coverage/exclusions.txt \
+	  --cover-points dv/coverage/cover_points.txt > $(COV_DIR)/report.txt; report=$$?; \
+	cat $(COV_DIR)/report.txt
+
 coverage:
 	rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs; runs=$$?; \
-	$(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR) --runs "$(COV_RUNS)" \
-	  --top-runs "$(COV_TOP_RUNS) top-small-cover $(COV_CLOSURE_RUNS)" --exclusions dv/coverage/exclusions.txt \
-	  --cover-points dv/coverage/cover_points.txt > $(COV_DIR)/report.txt; report=$$?; \
-	cat $(COV_DIR)/report.txt; \
+	$(cov_report); \
 	if [ $$runs -ne 0 ] || [ $$report -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
+
+# the runs of make ci, which start in a fresh tree from the jobs of that make
+ci-coverage: coverage-runs
+	@$(cov_report); \
+	if [ $$report -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi

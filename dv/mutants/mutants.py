@@ -12,6 +12,8 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -281,6 +283,45 @@ def run_one(row, timeout):
     return "caught" if results else "no-build"
 
 
+def job_server():
+    """The fifo of the job server of a parallel make that runs this script, or None."""
+    for word in os.environ.get("MAKEFLAGS", "").split():
+        if word.startswith("--jobserver-auth=fifo:"):
+            return word.split(":", 1)[1]
+    return None
+
+
+# The tests by the longest mutant run measured on each, so that the longest runs start first. A
+# user mutant that stalls the core runs to the testbench's watchdog, about three minutes.
+TEST_ORDER = ["test-user", "test-dma", "test-chol", "test-lib", "test-mac", "test-ctl", "test-mem",
+              "test-pwr"]
+OWN_JOB = threading.Lock()
+
+
+def test_rank(row):
+    return TEST_ORDER.index(row["test"]) if row["test"] in TEST_ORDER else len(TEST_ORDER)
+
+
+def timed_run(row, timeout, fifo):
+    # Under a parallel make each run holds one of its jobs, so the runs share the cores with the
+    # rest of that make. One run at a time takes the job that make gave this script.
+    handle = token = None
+    own = fifo is not None and OWN_JOB.acquire(blocking=False)
+    if fifo and not own:
+        handle = os.open(fifo, os.O_RDWR)
+        token = os.read(handle, 1)
+    start = time.monotonic()
+    try:
+        outcome = run_one(row, timeout)
+    finally:
+        if handle is not None:
+            os.write(handle, token)
+            os.close(handle)
+        if own:
+            OWN_JOB.release()
+    return row, outcome, time.monotonic() - start
+
+
 def run(args):
     rows = read_table()
     if not rows:
@@ -306,6 +347,7 @@ def run(args):
     # job checked; --prove runs the proof again, as make mutants-prove does
     proved = [row for row in chosen if row.get("status", "").startswith("proved")]
     chosen = [row for row in chosen if row not in proved]
+    chosen.sort(key=test_rank)
     failures = 0
     for row in proved:
         if args.prove:
@@ -320,10 +362,12 @@ def run(args):
     if not chosen and not proved:
         print("mutants: no row belongs to a unit listed for CI")
         return 1
+    fifo = job_server()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), chosen)
-        for row, outcome in outcomes:
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
+        outcomes = pool.map(lambda row: timed_run(row, args.timeout, fifo), chosen)
+        for row, outcome, seconds in outcomes:
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} "
+                  f"({seconds:.0f} s)")
             if outcome != "caught":
                 failures += 1
     total = len(chosen) + len(proved)
