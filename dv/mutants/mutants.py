@@ -12,6 +12,8 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -21,6 +23,10 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 # shares of the 30 across the units
 SHARES = {"lib": 3, "mem": 3, "mac": 4, "chol": 4, "user": 4, "pwr": 4, "ctl": 4, "dma": 4}
 SEED = 20261220
+
+# The first draw left 14 of the 30 rows in control logic, so a later draw adds control rows
+# alone, on a seed of its own, until half of the table is control.
+CONTROL_SEED = 20261221
 
 # fixed operator list, tried in this order on the expression part of a line
 OPERATORS = [
@@ -105,13 +111,13 @@ def excluded_lines(lines):
     return excluded
 
 
-def shuffled(lines, count, tag):
+def shuffled(lines, count, tag, seed=SEED):
     """Draw count lines with shuf, seeded so the draw is repeatable."""
     if not lines or count <= 0:
         return []
-    source = f"/tmp/mutant-seed-{SEED}-{tag}"
+    source = f"/tmp/mutant-seed-{seed}-{tag}"
     with open(source, "wb") as handle:
-        handle.write((f"{SEED}{tag}" * 4096).encode())
+        handle.write((f"{seed}{tag}" * 4096).encode())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
                             check=True)
@@ -129,27 +135,44 @@ def unit_files(unit):
     return names
 
 
+def line_pools(unit, taken):
+    """The unit's candidate lines not yet in the table, as file:line, by kind."""
+    pools = {"control": [], "data": []}
+    for name in unit_files(unit):
+        with open(os.path.join(ROOT, name)) as handle:
+            lines = handle.read().splitlines()
+        skip = excluded_lines(lines)
+        for number, text in enumerate(lines, start=1):
+            if (name, str(number)) in taken or number in skip or candidate(text) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            pools[kind].append(f"{name}:{number}")
+    return pools
+
+
+def new_row(row_id, unit, kind, pick):
+    name, number = pick.rsplit(":", 1)
+    with open(os.path.join(ROOT, name)) as handle:
+        text = handle.read().splitlines()[int(number) - 1]
+    return {"id": str(row_id), "unit": unit, "kind": kind, "file": name, "line": number,
+            "old": text.strip(), "new": mutate(text).strip(), "test": f"test-{unit}",
+            "status": "drawn"}
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     units = args.units or list(SHARES)
+    if args.control:
+        return draw_control(rows, taken, next_id, units, args.control)
     for unit in units:
         have = [row for row in rows if row["unit"] == unit]
         share = SHARES[unit] - len(have)
         if share <= 0:
             print(f"draw: {unit} has its share, skipped")
             continue
-        pools = {"control": [], "data": []}
-        for name in unit_files(unit):
-            with open(os.path.join(ROOT, name)) as handle:
-                lines = handle.read().splitlines()
-            skip = excluded_lines(lines)
-            for number, text in enumerate(lines, start=1):
-                if (name, str(number)) in taken or number in skip or candidate(text) is None:
-                    continue
-                kind = "control" if CONTROL_WORDS.search(text) else "data"
-                pools[kind].append(f"{name}:{number}")
+        pools = line_pools(unit, taken)
         have_control = sum(row["kind"] == "control" for row in have)
         control = max(0, (SHARES[unit] + 1) // 2 - have_control)
         control = min(control, share)
@@ -159,18 +182,32 @@ def draw(args):
             picks += shuffled([p for p in pools["control"] if p not in picks],
                               share - len(picks), unit + "x")
         for pick in picks:
-            name, number = pick.rsplit(":", 1)
-            with open(os.path.join(ROOT, name)) as handle:
-                text = handle.read().splitlines()[int(number) - 1]
-            _, old, new = candidate(text)
-            rows.append({"id": str(next_id), "unit": unit,
-                         "kind": "control" if pick in pools["control"] else "data",
-                         "file": name, "line": number, "old": text.strip(),
-                         "new": mutate(text).strip(), "test": f"test-{unit}",
-                         "status": "drawn"})
+            kind = "control" if pick in pools["control"] else "data"
+            rows.append(new_row(next_id, unit, kind, pick))
             next_id += 1
     write_table(rows)
     print(f"draw: {len(rows)} rows in the table")
+    return 0
+
+
+def draw_control(rows, taken, next_id, units, count):
+    """Add count rows on control lines, drawn in one shuf over the listed units."""
+    owner = {}
+    pool = []
+    for unit in units:
+        for pick in line_pools(unit, taken)["control"]:
+            owner[pick] = unit
+            pool.append(pick)
+    picks = shuffled(pool, count, "control-" + "-".join(units), CONTROL_SEED)
+    if len(picks) < count:
+        print(f"draw: only {len(picks)} control lines left in {' '.join(units)}")
+        return 1
+    for pick in picks:
+        rows.append(new_row(next_id, owner[pick], "control", pick))
+        next_id += 1
+    write_table(rows)
+    print(f"draw: {len(rows)} rows in the table")
+    return 0
 
 
 def mutate(text):
@@ -246,6 +283,45 @@ def run_one(row, timeout):
     return "caught" if results else "no-build"
 
 
+def job_server():
+    """The fifo of the job server of a parallel make that runs this script, or None."""
+    for word in os.environ.get("MAKEFLAGS", "").split():
+        if word.startswith("--jobserver-auth=fifo:"):
+            return word.split(":", 1)[1]
+    return None
+
+
+# The tests by the longest mutant run measured on each, so that the longest runs start first. A
+# user mutant that stalls the core runs to the testbench's watchdog, about three minutes.
+TEST_ORDER = ["test-user", "test-dma", "test-chol", "test-lib", "test-mac", "test-ctl", "test-mem",
+              "test-pwr"]
+OWN_JOB = threading.Lock()
+
+
+def test_rank(row):
+    return TEST_ORDER.index(row["test"]) if row["test"] in TEST_ORDER else len(TEST_ORDER)
+
+
+def timed_run(row, timeout, fifo):
+    # Under a parallel make each run holds one of its jobs, so the runs share the cores with the
+    # rest of that make. One run at a time takes the job that make gave this script.
+    handle = token = None
+    own = fifo is not None and OWN_JOB.acquire(blocking=False)
+    if fifo and not own:
+        handle = os.open(fifo, os.O_RDWR)
+        token = os.read(handle, 1)
+    start = time.monotonic()
+    try:
+        outcome = run_one(row, timeout)
+    finally:
+        if handle is not None:
+            os.write(handle, token)
+            os.close(handle)
+        if own:
+            OWN_JOB.release()
+    return row, outcome, time.monotonic() - start
+
+
 def run(args):
     rows = read_table()
     if not rows:
@@ -271,6 +347,7 @@ def run(args):
     # job checked; --prove runs the proof again, as make mutants-prove does
     proved = [row for row in chosen if row.get("status", "").startswith("proved")]
     chosen = [row for row in chosen if row not in proved]
+    chosen.sort(key=test_rank)
     failures = 0
     for row in proved:
         if args.prove:
@@ -285,10 +362,12 @@ def run(args):
     if not chosen and not proved:
         print("mutants: no row belongs to a unit listed for CI")
         return 1
+    fifo = job_server()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), chosen)
-        for row, outcome in outcomes:
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
+        outcomes = pool.map(lambda row: timed_run(row, args.timeout, fifo), chosen)
+        for row, outcome, seconds in outcomes:
+            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} "
+                  f"({seconds:.0f} s)")
             if outcome != "caught":
                 failures += 1
     total = len(chosen) + len(proved)
@@ -360,6 +439,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("units", nargs="*")
+    draw_parser.add_argument("--control", type=int, default=0, metavar="COUNT",
+                             help="add COUNT rows on control lines of the units, in one draw")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
