@@ -144,59 +144,94 @@ module ust_user_core (
 
   assign core_idle = (prog_state == CO_WAIT);
 
-  // fetch and decode
-  wire [WORD_W-1:0] prog_word;
-  wire [  PC_W-1:0] prog_next_d1;
-  wire [  PC_W-1:0] prog_next_d2;
+  // The instruction at prog_pc is fetched a cycle ahead into ins_*, decoded, so that neither
+  // the program table nor its decode lies on the register file read.
+  wire [WORD_W-1:0] fetch_word;
+  wire [  PC_W-1:0] fetch_next_d1;
+  wire [  PC_W-1:0] fetch_next_d2;
   wire [  PC_W-1:0] prog_begin_pc;
   wire [  PC_W-1:0] prog_user_pc;
   wire [  PC_W-1:0] prog_solo_pc;
+  wire [  PC_W-1:0] fetch_pc;
 
   ust_user_prog u_prog (
-      .prog_pc(prog_pc),
-      .prog_word(prog_word),
-      .prog_next_d1(prog_next_d1),
-      .prog_next_d2(prog_next_d2),
+      .prog_pc(fetch_pc),
+      .prog_word(fetch_word),
+      .prog_next_d1(fetch_next_d1),
+      .prog_next_d2(fetch_next_d2),
       .prog_begin_pc(prog_begin_pc),
       .prog_user_pc(prog_user_pc),
       .prog_solo_pc(prog_solo_pc)
   );
 
-  wire [2:0] ins_op = prog_word[28:26];
-  wire ins_conj = prog_word[25];
-  wire ins_neg = prog_word[24];
-  wire ins_piv = prog_word[23];
-  wire ins_d2 = prog_word[22];
-  wire ins_d1 = prog_word[21];
-  wire ins_slot = prog_word[20];
-  wire [1:0] ins_col = prog_word[19:18];
-  wire [RF_ADDR_W-1:0] ins_dst = prog_word[17:12];
-  wire [RF_ADDR_W-1:0] ins_sa = prog_word[11:6];
-  wire [RF_ADDR_W-1:0] ins_sb = prog_word[5:0];
+  // operand sources that are constants rather than registers
+  localparam [1:0] SRC_RF = 2'd0;
+  localparam [1:0] SRC_GUARD = 2'd1;
+  localparam [1:0] SRC_ONE = 2'd2;
+  localparam [1:0] SRC_ZERO = 2'd3;
 
-  // shared registers live in bank 0
-  function [PHYS_W-1:0] phys;
-    input [CTX_W-1:0] ctx;
+  function [1:0] source;
     input [RF_ADDR_W-1:0] addr;
     begin
-      if (addr >= RG_SHARED_LO && addr <= RG_SHARED_HI) phys = {{CTX_W{1'b0}}, addr};
-      else phys = {ctx, addr};
+      case (addr)
+        RG_GUARDC: source = SRC_GUARD;
+        RG_ONE: source = SRC_ONE;
+        RG_ZERO: source = SRC_ZERO;
+        default: source = SRC_RF;
+      endcase
     end
   endfunction
 
-  wire [PHYS_W-1:0] ins_pa = phys(prog_ctx, ins_sa);
-  wire [PHYS_W-1:0] ins_pb = phys(prog_ctx, ins_sb);
-  wire [PHYS_W-1:0] ins_pd = phys(prog_ctx, ins_dst);
+  // shared registers live in bank 0
+  function shared;
+    input [RF_ADDR_W-1:0] addr;
+    begin
+      shared = (addr >= RG_SHARED_LO && addr <= RG_SHARED_HI);
+    end
+  endfunction
+
+  wire [2:0] fetch_op = fetch_word[28:26];
+  wire [RF_ADDR_W-1:0] fetch_dst = fetch_word[17:12];
+  wire [RF_ADDR_W-1:0] fetch_sa = fetch_word[11:6];
+  wire [RF_ADDR_W-1:0] fetch_sb = fetch_word[5:0];
+
+  // decoded instruction
+  reg [PC_W-1:0] ins_next_d1;
+  reg [PC_W-1:0] ins_next_d2;
+  reg ins_end;
+  reg ins_cmul;
+  reg ins_cadd;
+  reg ins_rsq;
+  reg ins_log;
+  reg ins_stt;
+  reg ins_std;
+  reg ins_uses_b;
+  reg ins_writes;
+  reg ins_store;
+  reg ins_conj;
+  reg ins_neg;
+  reg ins_piv;
+  reg ins_d2;
+  reg ins_d1;
+  reg ins_slot;
+  reg [1:0] ins_col;
+  reg [RF_ADDR_W-1:0] ins_dst;
+  reg [RF_ADDR_W-1:0] ins_sa;
+  reg [RF_ADDR_W-1:0] ins_sb;
+  reg ins_dst_shared;
+  reg ins_sa_shared;
+  reg ins_sb_shared;
+  reg [1:0] ins_sa_source;
+  reg [1:0] ins_sb_source;
+
+  wire [PHYS_W-1:0] ins_pa = {ins_sa_shared ? {CTX_W{1'b0}} : prog_ctx, ins_sa};
+  wire [PHYS_W-1:0] ins_pb = {ins_sb_shared ? {CTX_W{1'b0}} : prog_ctx, ins_sb};
+  wire [PHYS_W-1:0] ins_pd = {ins_dst_shared ? {CTX_W{1'b0}} : prog_ctx, ins_dst};
   wire [LAYER_W-1:0] ins_layer0 = prog_layer0[LAYER_W*prog_ctx+:LAYER_W];
 
   wire prog_run = (prog_state == CO_RUN);
-  wire ins_end = (ins_op == OP_END);
   wire [CTX-1:0] ins_active = prog_valid & (ins_d2 ? prog_d2 : ins_d1 ? ~prog_d2 : {CTX{1'b1}});
   wire ins_skip = !ins_active[prog_ctx];
-  wire ins_uses_b = (ins_op == OP_CMUL) || (ins_op == OP_CADD) || (ins_op == OP_STD);
-  wire ins_writes = (ins_op == OP_CMUL) || (ins_op == OP_CADD) || (ins_op == OP_RSQ) ||
-      (ins_op == OP_LOG);
-  wire ins_store = (ins_op == OP_STT) || (ins_op == OP_STD);
   // a register written back this cycle no longer holds up an instruction
   reg [RF_DEPTH-1:0] pending_set;
   reg [RF_DEPTH-1:0] pending_clr;
@@ -246,8 +281,48 @@ module ust_user_core (
   wire [CTX_W-1:0] ctx_first = first_ctx(prog_valid);
   wire group_any_d1 = |(prog_valid & ~prog_d2);
   wire group_any_d2 = |(prog_valid & prog_d2);
-  wire [PC_W-1:0] pc_next = !group_any_d2 ? prog_next_d1 : !group_any_d1 ? prog_next_d2 :
+  wire [PC_W-1:0] pc_next = !group_any_d2 ? ins_next_d1 : !group_any_d1 ? ins_next_d2 :
       prog_pc + 1'b1;
+  wire pc_advance = prog_step && !(ctx_more && !ins_none);
+
+  // fetch
+  wire [PC_W-1:0] pc_start = core_take ? (take_solo ? prog_solo_pc : prog_user_pc) :
+      core_fin ? {PC_W{1'b0}} : prog_begin_pc;
+  wire fetch_load = prog_run ? pc_advance : (core_take || core_fin || core_begin);
+  assign fetch_pc = prog_run ? pc_next : pc_start;
+
+  always @(posedge clk) begin
+    if (fetch_load) begin
+      ins_next_d1 <= fetch_next_d1;
+      ins_next_d2 <= fetch_next_d2;
+      ins_end <= (fetch_op == OP_END);
+      ins_cmul <= (fetch_op == OP_CMUL);
+      ins_cadd <= (fetch_op == OP_CADD);
+      ins_rsq <= (fetch_op == OP_RSQ);
+      ins_log <= (fetch_op == OP_LOG);
+      ins_stt <= (fetch_op == OP_STT);
+      ins_std <= (fetch_op == OP_STD);
+      ins_uses_b <= (fetch_op == OP_CMUL) || (fetch_op == OP_CADD) || (fetch_op == OP_STD);
+      ins_writes <= (fetch_op == OP_CMUL) || (fetch_op == OP_CADD) || (fetch_op == OP_RSQ) ||
+          (fetch_op == OP_LOG);
+      ins_store <= (fetch_op == OP_STT) || (fetch_op == OP_STD);
+      ins_conj <= fetch_word[25];
+      ins_neg <= fetch_word[24];
+      ins_piv <= fetch_word[23];
+      ins_d2 <= fetch_word[22];
+      ins_d1 <= fetch_word[21];
+      ins_slot <= fetch_word[20];
+      ins_col <= fetch_word[19:18];
+      ins_dst <= fetch_dst;
+      ins_sa <= fetch_sa;
+      ins_sb <= fetch_sb;
+      ins_dst_shared <= shared(fetch_dst);
+      ins_sa_shared <= shared(fetch_sa);
+      ins_sb_shared <= shared(fetch_sb);
+      ins_sa_source <= source(fetch_sa);
+      ins_sb_source <= source(fetch_sb);
+    end
+  end
 
   // register file reads
   wire [CW*CTX-1:0] bank_read_a;
@@ -261,16 +336,16 @@ module ust_user_core (
   reg [CW-1:0] rf_read_b;
 
   always @(*) begin
-    case (ins_sa)
-      RG_GUARDC: rf_read_a = {{W{1'b0}}, GUARD_FACTOR};
-      RG_ONE: rf_read_a = {{W{1'b0}}, UST_WIDE_ONE};
-      RG_ZERO: rf_read_a = {CW{1'b0}};
+    case (ins_sa_source)
+      SRC_GUARD: rf_read_a = {{W{1'b0}}, GUARD_FACTOR};
+      SRC_ONE: rf_read_a = {{W{1'b0}}, UST_WIDE_ONE};
+      SRC_ZERO: rf_read_a = {CW{1'b0}};
       default: rf_read_a = fwd_read_a;
     endcase
-    case (ins_sb)
-      RG_GUARDC: rf_read_b = {{W{1'b0}}, GUARD_FACTOR};
-      RG_ONE: rf_read_b = {{W{1'b0}}, UST_WIDE_ONE};
-      RG_ZERO: rf_read_b = {CW{1'b0}};
+    case (ins_sb_source)
+      SRC_GUARD: rf_read_b = {{W{1'b0}}, GUARD_FACTOR};
+      SRC_ONE: rf_read_b = {{W{1'b0}}, UST_WIDE_ONE};
+      SRC_ZERO: rf_read_b = {CW{1'b0}};
       default: rf_read_b = fwd_read_b;
     endcase
   end
@@ -330,19 +405,22 @@ module ust_user_core (
 
   // A result is taken from its unit in the cycle it is written back, so that an instruction
   // waiting on it issues one cycle earlier.
-  function [CW:0] forward;
-    input [PHYS_W-1:0] addr;
-    begin
-      if (cmul_wb && cmul_out_dst == addr) forward = {1'b1, cmul_y};
-      else if (cadd_wb && cadd_out_dst == addr) forward = {1'b1, cadd_wb_data};
-      else if (rsq_wb && rsq_out_dst == addr) forward = {1'b1, {W{1'b0}}, rsq_y};
-      else if (log_wb && log_out_dst == addr) forward = {1'b1, {W{1'b0}}, log_y};
-      else forward = {(CW + 1) {1'b0}};
-    end
-  endfunction
+  reg [CW:0] fwd_a;
+  reg [CW:0] fwd_b;
 
-  wire [CW:0] fwd_a = forward(ins_pa);
-  wire [CW:0] fwd_b = forward(ins_pb);
+  always @(*) begin
+    if (cmul_wb && cmul_out_dst == ins_pa) fwd_a = {1'b1, cmul_y};
+    else if (cadd_wb && cadd_out_dst == ins_pa) fwd_a = {1'b1, cadd_wb_data};
+    else if (rsq_wb && rsq_out_dst == ins_pa) fwd_a = {1'b1, {W{1'b0}}, rsq_y};
+    else if (log_wb && log_out_dst == ins_pa) fwd_a = {1'b1, {W{1'b0}}, log_y};
+    else fwd_a = {(CW + 1) {1'b0}};
+
+    if (cmul_wb && cmul_out_dst == ins_pb) fwd_b = {1'b1, cmul_y};
+    else if (cadd_wb && cadd_out_dst == ins_pb) fwd_b = {1'b1, cadd_wb_data};
+    else if (rsq_wb && rsq_out_dst == ins_pb) fwd_b = {1'b1, {W{1'b0}}, rsq_y};
+    else if (log_wb && log_out_dst == ins_pb) fwd_b = {1'b1, {W{1'b0}}, log_y};
+    else fwd_b = {(CW + 1) {1'b0}};
+  end
 
   assign fwd_read_a = fwd_a[CW] ? fwd_a[CW-1:0] : bank_read_a[CW*ins_bank_a+:CW];
   assign fwd_read_b = fwd_b[CW] ? fwd_b[CW-1:0] : bank_read_b[CW*ins_bank_b+:CW];
@@ -391,25 +469,23 @@ module ust_user_core (
         CO_WAIT: begin
           if (core_take) begin
             prog_state <= CO_RUN;
-            prog_pc <= take_solo ? prog_solo_pc : prog_user_pc;
+            prog_pc <= pc_start;
             prog_ctx <= first_ctx(core_group_valid);
             prog_valid <= core_group_valid;
           end else if (core_fin || core_begin) begin
             prog_state <= CO_RUN;
-            prog_pc <= core_fin ? {PC_W{1'b0}} : prog_begin_pc;
+            prog_pc <= pc_start;
             prog_ctx <= {CTX_W{1'b0}};
             prog_valid <= {{(CTX - 1) {1'b0}}, 1'b1};
           end
           prog_begin <= core_begin && !core_take && !core_fin;
         end
         CO_RUN: begin
-          if (prog_step) begin
-            if (ctx_more && !ins_none) begin
-              prog_ctx <= ctx_next;
-            end else begin
-              prog_ctx <= ctx_first;
-              prog_pc  <= pc_next;
-            end
+          if (pc_advance) begin
+            prog_ctx <= ctx_first;
+            prog_pc  <= pc_next;
+          end else if (prog_step) begin
+            prog_ctx <= ctx_next;
           end
           // the start section is not a group, so it finishes without a done pulse
           if (prog_finish) begin
@@ -458,12 +534,12 @@ module ust_user_core (
       log_vld_pipe <= {UST_LOG2_LAT{1'b0}};
     end else begin
       prog_pending <= pending_now | pending_set;
-      cmul_vld_s1 <= prog_issue && ins_op == OP_CMUL;
-      cadd_vld_s1 <= prog_issue && ins_op == OP_CADD;
-      rsq_vld_s1 <= prog_issue && ins_op == OP_RSQ;
-      log_vld_s1 <= prog_issue && ins_op == OP_LOG;
-      core_t_wr <= prog_issue && ins_op == OP_STT;
-      core_d_wr <= prog_issue && ins_op == OP_STD;
+      cmul_vld_s1 <= prog_issue && ins_cmul;
+      cadd_vld_s1 <= prog_issue && ins_cadd;
+      rsq_vld_s1 <= prog_issue && ins_rsq;
+      log_vld_s1 <= prog_issue && ins_log;
+      core_t_wr <= prog_issue && ins_stt;
+      core_d_wr <= prog_issue && ins_std;
       cmul_vld_pipe <= {cmul_vld_pipe[UST_CMUL_LAT-2:0], cmul_vld_s1};
       cadd_vld_pipe <= {cadd_vld_pipe[UST_ADD_LAT-2:0], cadd_vld_s1};
       rsq_vld_pipe <= {rsq_vld_pipe[UST_RSQRT_LAT-2:0], rsq_vld_s1};
