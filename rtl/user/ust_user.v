@@ -251,7 +251,6 @@ module ust_user (
   // layers and rows of a valid job stay below L_max and N_max
   wire [DIM_W-1:0] sel_layer0_a = ctl_user_layer0[DIM_W*sel_a+:DIM_W];
   wire [DIM_W-1:0] sel_layer0_b = ctl_user_layer0[DIM_W*sel_b+:DIM_W];
-  wire [DIM_W-1:0] load_major = acc_row0 + {{(DIM_W - 4) {1'b0}}, load_count};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [W-1:0] sel_alpha_a = ctl_user_alpha[W*sel_a+:W];
   wire [W-1:0] sel_alpha_b = ctl_user_alpha[W*sel_b+:W];
@@ -274,11 +273,38 @@ module ust_user (
   wire load_capture = load_vld_pipe[UST_RD_LAT-1];
   wire [2:0] load_capture_row = load_row_pipe[3*UST_RD_LAT-1-:3];
 
-  assign user_mem_req = load_issue;
+  // The request and its row leave from registers, formed a cycle ahead from the next load
+  // count, because the memory decodes the row straight into the banks of its staging region.
+  // acc_row0 and load_total are settled from AC_WAIT on.
+  reg load_req_q;
+  reg [UST_IDX_W-1:0] load_major_q;
+  wire load_start = (acc_state == AC_WAIT) && acc_rows_ready;
+  wire [3:0] load_count_next = (acc_state == AC_WAIT) ? 4'd0 :
+      load_count + {3'd0, load_issue && (acc_state == AC_LOAD)};
+  wire [DIM_W-1:0] load_row0_next = acc_init ? sel_row0 : acc_row0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // rows of a valid job stay below N_max
+  wire [DIM_W-1:0] load_major_next = load_row0_next + {{(DIM_W - 4) {1'b0}}, load_count_next};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_req_q <= 1'b0;
+    end else begin
+      load_req_q <= (load_start && (load_total != 4'd0)) ||
+          (load_issue && (load_count + 4'd1 != load_total));
+    end
+  end
+
+  always @(posedge clk) begin
+    load_major_q <= load_major_next[UST_IDX_W-1:0];
+  end
+
+  assign user_mem_req = load_req_q;
   assign user_mem_region = UST_RGN_HVS;
   assign user_mem_buf = 1'b0;
   assign user_mem_col = 1'b0;
-  assign user_mem_major = load_major[UST_IDX_W-1:0];
+  assign user_mem_major = load_major_q;
   assign user_mem_minor = {UST_IDX_W{1'b0}};
 
   // accumulation of R', two pairs a cycle for each user of the pair
