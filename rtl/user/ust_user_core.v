@@ -356,9 +356,14 @@ module ust_user_core (
   // operand stage
   reg cmul_vld_s1;
   reg [PHYS_W-1:0] cmul_dst_s1;
-  reg [CW-1:0] cmul_a_s1;
-  reg [CW-1:0] cmul_b_s1;
-  reg cmul_conj_s1;
+  reg [W-1:0] mul_rr_a_s1;
+  reg [W-1:0] mul_rr_b_s1;
+  reg [W-1:0] mul_ii_a_s1;
+  reg [W-1:0] mul_ii_b_s1;
+  reg [W-1:0] mul_ri_a_s1;
+  reg [W-1:0] mul_ri_b_s1;
+  reg [W-1:0] mul_ir_a_s1;
+  reg [W-1:0] mul_ir_b_s1;
   reg cadd_vld_s1;
   reg cadd_piv_s1;
   reg [PHYS_W-1:0] cadd_dst_s1;
@@ -425,12 +430,52 @@ module ust_user_core (
   assign fwd_read_a = fwd_a[CW] ? fwd_a[CW-1:0] : bank_read_a[CW*ins_bank_a+:CW];
   assign fwd_read_b = fwd_b[CW] ? fwd_b[CW-1:0] : bank_read_b[CW*ins_bank_b+:CW];
 
-  ust_cmul u_cmul (
+  // complex product a b, or a conj(b), on four real multipliers
+  wire [W-1:0] mul_rr;
+  wire [W-1:0] mul_ii;
+  wire [W-1:0] mul_ri;
+  wire [W-1:0] mul_ir;
+
+  ust_fp_mul u_mul_rr (
       .clk(clk),
-      .a(cmul_a_s1),
-      .b(cmul_b_s1),
-      .conj_b(cmul_conj_s1),
-      .y(cmul_y)
+      .a  (mul_rr_a_s1),
+      .b  (mul_rr_b_s1),
+      .y  (mul_rr)
+  );
+
+  ust_fp_mul u_mul_ii (
+      .clk(clk),
+      .a  (mul_ii_a_s1),
+      .b  (mul_ii_b_s1),
+      .y  (mul_ii)
+  );
+
+  ust_fp_mul u_mul_ri (
+      .clk(clk),
+      .a  (mul_ri_a_s1),
+      .b  (mul_ri_b_s1),
+      .y  (mul_ri)
+  );
+
+  ust_fp_mul u_mul_ir (
+      .clk(clk),
+      .a  (mul_ir_a_s1),
+      .b  (mul_ir_b_s1),
+      .y  (mul_ir)
+  );
+
+  ust_fp_add u_add_real (
+      .clk(clk),
+      .a  (mul_rr),
+      .b  ({~mul_ii[W-1], mul_ii[W-2:0]}),
+      .y  (cmul_y[W-1:0])
+  );
+
+  ust_fp_add u_add_imag (
+      .clk(clk),
+      .a  (mul_ri),
+      .b  (mul_ir),
+      .y  (cmul_y[CW-1:W])
   );
 
   ust_cadd u_cadd (
@@ -547,24 +592,37 @@ module ust_user_core (
     end
   end
 
+  // Every multiplier and unit has operand registers of its own, zeroed while the instruction
+  // is for another unit, so that synthesis does not merge them into one register whose fan-out
+  // spans the first stages of all units.
+  wire [W-1:0] read_a_real = rf_read_a[W-1:0];
+  wire [W-1:0] read_a_imag = rf_read_a[CW-1:W];
+  wire [W-1:0] read_b_real = rf_read_b[W-1:0];
+  wire [W-1:0] read_b_imag = {rf_read_b[CW-1] ^ ins_conj, rf_read_b[CW-2:W]};
+
   // operands and tags
   always @(posedge clk) begin
-    cmul_a_s1 <= rf_read_a;
-    cmul_b_s1 <= rf_read_b;
-    cmul_conj_s1 <= ins_conj;
+    mul_rr_a_s1 <= read_a_real;
+    mul_rr_b_s1 <= read_b_real;
+    mul_ii_a_s1 <= read_a_imag;
+    mul_ii_b_s1 <= read_b_imag;
+    mul_ri_a_s1 <= ins_cmul ? read_a_real : {W{1'b0}};
+    mul_ri_b_s1 <= ins_cmul ? read_b_imag : {W{1'b0}};
+    mul_ir_a_s1 <= ins_cmul ? read_a_imag : {W{1'b0}};
+    mul_ir_b_s1 <= ins_cmul ? read_b_real : {W{1'b0}};
     cmul_dst_s1 <= ins_pd;
-    cadd_a_s1 <= rf_read_a;
-    cadd_b_s1 <= rf_read_b_signed;
+    cadd_a_s1 <= ins_cadd ? rf_read_a : {CW{1'b0}};
+    cadd_b_s1 <= ins_cadd ? rf_read_b_signed : {CW{1'b0}};
     cadd_piv_s1 <= ins_piv;
     cadd_dst_s1 <= ins_pd;
-    rsq_a_s1 <= rf_read_a[W-1:0];
+    rsq_a_s1 <= ins_rsq ? rf_read_a[W-1:0] : {W{1'b0}};
     rsq_dst_s1 <= ins_pd;
-    log_a_s1 <= rf_read_a[W-1:0];
+    log_a_s1 <= ins_log ? rf_read_a[W-1:0] : {W{1'b0}};
     log_dst_s1 <= ins_pd;
     core_t_addr <= {ins_layer0 + {{(LAYER_W - 1) {1'b0}}, ins_slot}, ins_col};
-    core_t_data <= rf_read_a;
+    core_t_data <= ins_stt ? rf_read_a : {CW{1'b0}};
     core_d_addr <= ins_layer0 + {{(LAYER_W - 1) {1'b0}}, ins_slot};
-    core_d_data <= {rf_read_b, rf_read_a};
+    core_d_data <= ins_std ? {rf_read_b, rf_read_a} : {D_W{1'b0}};
 
     cmul_dst_pipe <= {cmul_dst_pipe[PHYS_W*(UST_CMUL_LAT-1)-1:0], cmul_dst_s1};
     cadd_piv_pipe <= {cadd_piv_pipe[UST_ADD_LAT-2:0], cadd_piv_s1};
