@@ -259,6 +259,25 @@ pivots are tested, because the first is always positive (interface specification
 and D may be read from the ``user_done`` cycle on. ``ust_user`` first looks at ``mac_hv_rows`` two
 cycles after its start, by which time ``ust_mac`` has cleared the count.
 
+A core issues at most one instruction a cycle, for one user of its group, and reads both operands
+from that user's bank of the register file in the cycle of issue. Results are forwarded from a
+unit's output in the cycle they are written back, and a scoreboard holds an instruction back while
+one of its registers waits for a result. The program table is read a cycle ahead, at the address
+that the program counter takes next. That address depends only on the current instruction and on
+whether the group holds one-stream users, two-stream users or both, which is fixed while the
+group runs, so the fetch never costs a cycle. The instruction is held decoded in registers (the
+unit it issues to, the source of each operand as a register or a constant, and whether each
+register is one of the shared ones in bank 0), so the register file read starts from registers.
+The read data go to operand registers of each unit, and the complex product runs on four real
+multipliers with operand registers of their own. The cross-product multipliers and the other units
+load zero into their operand registers while the instruction is for another unit. No two of these
+registers then always hold the same value, so synthesis keeps them apart and no register drives
+the first stages of several units.
+
+The HV row request on ``user_mem`` (``user_mem_req`` and ``user_mem_major``) is formed a cycle
+ahead from the next row count and leaves from registers, because ``ust_mem`` decodes the row
+straight into the banks of its staging region.
+
 .. list-table::
    :header-rows: 1
 
