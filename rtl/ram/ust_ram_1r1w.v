@@ -1,6 +1,7 @@
 module ust_ram_1r1w #(
     parameter DEPTH = 64,
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter ADDR_REG = 0
 ) (
     clk,
     wr_en,
@@ -16,6 +17,10 @@ module ust_ram_1r1w #(
   // arrays above this size go to a macro
   localparam FLOP_MAX_BITS = 4096;
   localparam USE_MACRO = (DEPTH * WIDTH > FLOP_MAX_BITS) ? 1 : 0;
+
+  // data bits behind each copy of a registered read address
+  localparam SLICE_W = 16;
+  localparam COPIES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
   // macro candidates, areas in um^2 from the Liberty files
   localparam KIND_128X64 = 0;
@@ -87,9 +92,13 @@ module ust_ram_1r1w #(
   output [WIDTH-1:0] rd_data;
 
   generate
+    if (USE_MACRO != 0 && ADDR_REG != 0) begin : g_bad_kind
+      // a macro returns the word from before a write of the same edge, which ADDR_REG does not
+      ust_ram_1r1w_addr_reg_needs_flops u_error ();
+    end
+
     if (USE_MACRO == 0) begin : g_flop
       reg [WIDTH-1:0] flop_mem[0:DEPTH-1];
-      reg [WIDTH-1:0] flop_rdata;
 
       // words past the end of a short array read as zero
       wire [WIDTH-1:0] flop_words[0:(1<<ADDR_W)-1];
@@ -102,17 +111,41 @@ module ust_ram_1r1w #(
         end
       end
 
-      // the read samples the array before the write of the same edge lands
       always @(posedge clk) begin
         if (wr_en) begin
           flop_mem[wr_addr] <= wr_data;
         end
-        if (rd_en) begin
-          flop_rdata <= flop_words[rd_addr];
-        end
       end
 
-      assign rd_data = flop_rdata;
+      if (ADDR_REG == 0) begin : g_data_reg
+        reg [WIDTH-1:0] flop_rdata;
+
+        // the read samples the array before the write of the same edge lands
+        always @(posedge clk) begin
+          if (rd_en) begin
+            flop_rdata <= flop_words[rd_addr];
+          end
+        end
+
+        assign rd_data = flop_rdata;
+      end else begin : g_addr_reg
+        // The word is selected after the address register, which is copied for each slice of
+        // the data to keep its fan-out low. Keep stops synthesis from merging the copies.
+        genvar copy;
+        for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+          localparam LO = copy * SLICE_W;
+          localparam HI = (LO + SLICE_W < WIDTH) ? LO + SLICE_W : WIDTH;
+          (* keep *) reg [ADDR_W-1:0] copy_addr;
+
+          always @(posedge clk) begin
+            if (rd_en) begin
+              copy_addr <= rd_addr;
+            end
+          end
+
+          assign rd_data[HI-1:LO] = flop_words[copy_addr][HI-1:LO];
+        end
+      end
     end else begin : g_macro
       localparam KIND = best_kind(0);
       localparam MACRO_DEPTH = kind_depth(KIND);

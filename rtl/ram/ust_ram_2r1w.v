@@ -1,6 +1,7 @@
 module ust_ram_2r1w #(
     parameter DEPTH = 32,
-    parameter WIDTH = 48
+    parameter WIDTH = 48,
+    parameter ADDR_REG = 0
 ) (
     clk,
     wr_en,
@@ -16,6 +17,10 @@ module ust_ram_2r1w #(
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  // data bits behind each copy of a registered read address
+  localparam SLICE_W = 16;
+  localparam COPIES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
   input clk;
   input wr_en;
   input [ADDR_W-1:0] wr_addr;
@@ -29,8 +34,6 @@ module ust_ram_2r1w #(
 
   // no macro has two read ports, so this one is always flops
   reg [WIDTH-1:0] flop_mem[0:DEPTH-1];
-  reg [WIDTH-1:0] flop_rd0_data;
-  reg [WIDTH-1:0] flop_rd1_data;
 
   // words past the end of a short array read as zero
   wire [WIDTH-1:0] flop_words[0:(1<<ADDR_W)-1];
@@ -49,15 +52,48 @@ module ust_ram_2r1w #(
     if (wr_en) begin
       flop_mem[wr_addr] <= wr_data;
     end
-    if (rd0_en) begin
-      flop_rd0_data <= flop_words[rd0_addr];
-    end
-    if (rd1_en) begin
-      flop_rd1_data <= flop_words[rd1_addr];
-    end
   end
 
-  assign rd0_data = flop_rd0_data;
-  assign rd1_data = flop_rd1_data;
+  genvar copy;
+  generate
+    if (ADDR_REG == 0) begin : g_data_reg
+      reg [WIDTH-1:0] flop_rd0_data;
+      reg [WIDTH-1:0] flop_rd1_data;
+
+      // the reads sample the array before the write of the same edge lands
+      always @(posedge clk) begin
+        if (rd0_en) begin
+          flop_rd0_data <= flop_words[rd0_addr];
+        end
+        if (rd1_en) begin
+          flop_rd1_data <= flop_words[rd1_addr];
+        end
+      end
+
+      assign rd0_data = flop_rd0_data;
+      assign rd1_data = flop_rd1_data;
+    end else begin : g_addr_reg
+      // The words are selected after the address registers, which are copied for each slice of
+      // the data to keep their fan-out low. Keep stops synthesis from merging the copies.
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+        localparam LO = copy * SLICE_W;
+        localparam HI = (LO + SLICE_W < WIDTH) ? LO + SLICE_W : WIDTH;
+        (* keep *)reg [ADDR_W-1:0] copy_rd0_addr;
+        (* keep *)reg [ADDR_W-1:0] copy_rd1_addr;
+
+        always @(posedge clk) begin
+          if (rd0_en) begin
+            copy_rd0_addr <= rd0_addr;
+          end
+          if (rd1_en) begin
+            copy_rd1_addr <= rd1_addr;
+          end
+        end
+
+        assign rd0_data[HI-1:LO] = flop_words[copy_rd0_addr][HI-1:LO];
+        assign rd1_data[HI-1:LO] = flop_words[copy_rd1_addr][HI-1:LO];
+      end
+    end
+  endgenerate
 
 endmodule

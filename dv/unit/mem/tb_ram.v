@@ -53,6 +53,21 @@ module tb_ram (
     d32x48_rd1_en,
     d32x48_rd1_addr,
     d32x48_rd1_data,
+    a24x40_wr_en,
+    a24x40_wr_addr,
+    a24x40_wr_data,
+    a24x40_rd_en,
+    a24x40_rd_addr,
+    a24x40_rd_data,
+    e32x48_wr_en,
+    e32x48_wr_addr,
+    e32x48_wr_data,
+    e32x48_rd0_en,
+    e32x48_rd0_addr,
+    e32x48_rd0_data,
+    e32x48_rd1_en,
+    e32x48_rd1_addr,
+    e32x48_rd1_data,
     rst_in_n,
     rst_out_n
 );
@@ -111,6 +126,21 @@ module tb_ram (
   input d32x48_rd1_en;
   input [4:0] d32x48_rd1_addr;
   output [47:0] d32x48_rd1_data;
+  input a24x40_wr_en;
+  input [4:0] a24x40_wr_addr;
+  input [39:0] a24x40_wr_data;
+  input a24x40_rd_en;
+  input [4:0] a24x40_rd_addr;
+  output [39:0] a24x40_rd_data;
+  input e32x48_wr_en;
+  input [4:0] e32x48_wr_addr;
+  input [47:0] e32x48_wr_data;
+  input e32x48_rd0_en;
+  input [4:0] e32x48_rd0_addr;
+  output [47:0] e32x48_rd0_data;
+  input e32x48_rd1_en;
+  input [4:0] e32x48_rd1_addr;
+  output [47:0] e32x48_rd1_data;
   input rst_in_n;
   output rst_out_n;
 
@@ -228,6 +258,37 @@ module tb_ram (
       .rd1_en(d32x48_rd1_en),
       .rd1_addr(d32x48_rd1_addr),
       .rd1_data(d32x48_rd1_data)
+  );
+
+  ust_ram_1r1w #(
+      .DEPTH(24),
+      .WIDTH(40),
+      .ADDR_REG(1)
+  ) u_a24x40 (
+      .clk(clk),
+      .wr_en(a24x40_wr_en),
+      .wr_addr(a24x40_wr_addr),
+      .wr_data(a24x40_wr_data),
+      .rd_en(a24x40_rd_en),
+      .rd_addr(a24x40_rd_addr),
+      .rd_data(a24x40_rd_data)
+  );
+
+  ust_ram_2r1w #(
+      .DEPTH(32),
+      .WIDTH(48),
+      .ADDR_REG(1)
+  ) u_e32x48 (
+      .clk(clk),
+      .wr_en(e32x48_wr_en),
+      .wr_addr(e32x48_wr_addr),
+      .wr_data(e32x48_wr_data),
+      .rd0_en(e32x48_rd0_en),
+      .rd0_addr(e32x48_rd0_addr),
+      .rd0_data(e32x48_rd0_data),
+      .rd1_en(e32x48_rd1_en),
+      .rd1_addr(e32x48_rd1_addr),
+      .rd1_data(e32x48_rd1_data)
   );
 
   ust_sync_rst u_sync_rst (

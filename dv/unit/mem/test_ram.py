@@ -21,6 +21,12 @@ ONE_READ = {
     "r96x46": (96, 46, "g_macro.g_row[2].g_col[0].g_32x46.u_macro"),
     "r16x64": (16, 64, "g_flop"),
 }
+# flop arrays that register the read address, with their read ports
+ADDR_REG = {
+    "a24x40": ("rd",),
+    "e32x48": ("rd0", "rd1"),
+}
+ADDR_REG_SHAPE = {"a24x40": (24, 40), "e32x48": (32, 48)}
 
 
 def handle(dut, path):
@@ -51,6 +57,13 @@ async def start(dut):
     for port in ("rd0", "rd1"):
         getattr(dut, f"d32x48_{port}_en").value = 0
         getattr(dut, f"d32x48_{port}_addr").value = 0
+    for name, ports in ADDR_REG.items():
+        getattr(dut, f"{name}_wr_en").value = 0
+        getattr(dut, f"{name}_wr_addr").value = 0
+        getattr(dut, f"{name}_wr_data").value = 0
+        for port in ports:
+            getattr(dut, f"{name}_{port}_en").value = 0
+            getattr(dut, f"{name}_{port}_addr").value = 0
     dut.rst_in_n.value = 1
     await FallingEdge(dut.clk)
 
@@ -191,3 +204,44 @@ async def test_sync_reset(dut):
     await RisingEdge(dut.clk)
     await Timer(0.1, unit="ns")
     assert int(dut.rst_out_n.value) == 1, "reset not released after two edges"
+
+
+@cocotb.test()
+async def test_address_registered(dut):
+    """ADDR_REG: the data follow the word last read, including a write in the cycle of the read."""
+    await start(dut)
+    rng = random.Random(14)
+    arrays = {name: [None] * depth for name, (depth, _) in ADDR_REG_SHAPE.items()}
+    last = {(name, port): None for name, ports in ADDR_REG.items() for port in ports}
+    checks = collisions = followed = 0
+    for _ in range(CYCLES):
+        for (name, port), addr in last.items():
+            if addr is None:
+                continue
+            got = getattr(dut, f"{name}_{port}_data").value
+            expect = arrays[name][addr]
+            assert got.is_resolvable, f"{name} {port}: unresolved read data"
+            assert int(got) == expect, f"{name} {port}: read {int(got):x} expected {expect:x}"
+            checks += 1
+        for name, ports in ADDR_REG.items():
+            depth, width = ADDR_REG_SHAPE[name]
+            wr_en = rng.random() < 0.6
+            wr_addr = rng.randrange(depth)
+            wr_data = rng.getrandbits(width)
+            getattr(dut, f"{name}_wr_en").value = int(wr_en)
+            getattr(dut, f"{name}_wr_addr").value = wr_addr
+            getattr(dut, f"{name}_wr_data").value = wr_data
+            if wr_en:
+                arrays[name][wr_addr] = wr_data
+            for port in ports:
+                addr = wr_addr if rng.random() < 0.3 else rng.randrange(depth)
+                en = rng.random() < 0.5 and arrays[name][addr] is not None
+                getattr(dut, f"{name}_{port}_en").value = int(en)
+                getattr(dut, f"{name}_{port}_addr").value = addr
+                if en:
+                    last[(name, port)] = addr
+                    collisions += wr_en and wr_addr == addr
+                elif wr_en and last[(name, port)] == wr_addr:
+                    followed += 1
+        await FallingEdge(dut.clk)
+    assert checks > 2 * CYCLES and collisions > 100 and followed > 50
