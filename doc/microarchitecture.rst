@@ -138,6 +138,32 @@ every other:
 
 Regions over 4,096 bits sit in SRAM macros behind ``ust_ram_1p`` (H) and the rest in flops.
 
+A request is mapped to bank coordinates in its own cycle. An H bank hands them to its macro,
+which registers them. A flop bank registers its read address and selects the word after that
+register, as the macro does. The address register is copied for every 16 data bits of the bank,
+so that no address bit drives the select of a whole bank. Writes to the flop regions (V, G, GRAM
+and HVS) first pass a write stage that registers the bank coordinates, bank enables and rotated
+data, so a flop bank takes a write one cycle after its request. Because the flop bank selects
+its word after the write of the same edge has landed, this delay is what gives a read the word
+from before a write of its own cycle. H is written straight into its macros, which return the
+old word at a write of the same edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - read
+     - write to a flop region
+   * - 0 (request)
+     - bank mapping, macro address or flop bank address register
+     - bank mapping, rotation to banks, write stage register
+   * - 1
+     - word select, region select, rotation to lanes, fp24 widening, output register
+     - fp24 narrowing (V and G), bank write
+   * - 2
+     - data on ``mem_X_rdata``
+     -
+
 Each H buffer is a ``ust_mem_region`` of its own with its own banks of ``ust_ram_1p`` and its own
 macros, so the DMA's load of one buffer and the compute's reads of the other never share a macro.
 A one-port bank serves the write when a write and a read ask in the same cycle, which would lose
@@ -175,7 +201,7 @@ the read. The memory's checker flags any cycle in which one H bank gets both.
 (``mem_vexp``, 8 bits per column, buffer 0 in the low half). ``ctl_mem_vexp_clear`` with
 ``ctl_mem_vexp_buf`` clears one buffer's trackers, and ``ust_ctl`` does so one cycle before every
 op that rewrites a V buffer. A write in the cycle of a clear counts after it. The trackers show a
-write four cycles after its request.
+write four cycles after its request. They take their exponents from the write stage.
 
 STORE_V samples the trackers two cycles after its start, so the last write to the stored buffer
 must be requested at least two cycles before the start. The sequencer meets this with two cycles
@@ -882,7 +908,11 @@ Wrappers
 
 RAMs and the reset synchronizer sit behind these wrappers in ``rtl/ram``. A RAM wrapper maps an
 array over 4,096 bits to an ASAP7 macro (``fakeram7_*`` one-port, ``fakeregfile_*`` 1R1W) and a
-smaller one to flops. Read data is registered, one cycle after the read.
+smaller one to flops. Read data is registered, one cycle after the read. With ``ADDR_REG`` set to 1, a flop array
+registers the read address instead, in one copy for every 16 data bits, and selects the word
+after it. The data then follow a later write to that word, and a read in the cycle of a write to
+the same address returns the new data. ``ust_ram_1r1w`` refuses ``ADDR_REG`` on an array that
+needs a macro.
 
 .. list-table::
    :header-rows: 1
@@ -894,14 +924,15 @@ smaller one to flops. Read data is registered, one cycle after the read.
      - ``DEPTH``, ``WIDTH``
      - ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``
    * - ``ust_ram_1r1w``
-     - ``DEPTH``, ``WIDTH``
+     - ``DEPTH``, ``WIDTH``, ``ADDR_REG``
      - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``
    * - ``ust_ram_2r1w``
-     - ``DEPTH``, ``WIDTH``
+     - ``DEPTH``, ``WIDTH``, ``ADDR_REG``
      - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd0_en``, ``rd0_addr``, ``rd0_data``, and the
        same for ``rd1``, flops only
    * - ``ust_sync_rst``
      - 
      - ``clk``, ``rst_in_n``, ``rst_out_n``: asserted asynchronously, released after two edges
 
-A read of ``ust_ram_1r1w`` in the cycle of a write to the same address returns the old data.
+Without ``ADDR_REG``, a read of ``ust_ram_1r1w`` in the cycle of a write to the same address
+returns the old data.

@@ -72,9 +72,11 @@ module ust_mem (
   localparam FP_BUS_W = UST_LANES * UST_CFP24_W;
   localparam CRD_BUS_W = UST_LANES * CRD_W;
   localparam EXP_BUS_W = UST_LANES * UST_EXP_W;
-  localparam VEXP_CUT = 4;
-  localparam VEXP_TREE_W = VEXP_CUT * UST_EXP_W;
   localparam VEXP_W = UST_L_MAX * UST_EXP_W;
+  localparam VEXP_CUT = UST_LANES / 4;
+  localparam VEXP_TREE_W = VEXP_CUT * UST_EXP_W;
+  localparam NARROW_DROP_W = UST_WIDE_FRAC_W - UST_FP24_FRAC_W;
+  localparam NARROW_IN_W = UST_EXP_W + UST_FP24_FRAC_W + 1;
   localparam KIND_1P = 0;
   localparam KIND_1R1W = 1;
   localparam KIND_2R1W = 2;
@@ -158,6 +160,21 @@ module ust_mem (
   genvar lane;
   genvar buffer;
   genvar column;
+
+  // Exponent of a wide value narrowed to fp24, from its exponent, kept fraction and guard bit.
+  // The rounded fraction carries into the exponent only when all of these fraction bits are set.
+  function [UST_EXP_W-1:0] narrow_exp;
+    input [UST_EXP_W+UST_FP24_FRAC_W:0] value;
+    reg [UST_EXP_W-1:0] exp;
+    begin
+      exp = value[UST_EXP_W+UST_FP24_FRAC_W:UST_FP24_FRAC_W+1];
+      if (exp == {UST_EXP_W{1'b0}} || exp == UST_EXP_SAT[UST_EXP_W-1:0]) begin
+        narrow_exp = exp;
+      end else begin
+        narrow_exp = exp + {{(UST_EXP_W - 1) {1'b0}}, &value[UST_FP24_FRAC_W:0]};
+      end
+    end
+  endfunction
 
   // slice addressing, one unit per port
   wire [LANE_W-1:0] mem_dma_rot;
@@ -308,7 +325,6 @@ module ust_mem (
   wire [FP_BUS_W-1:0] mem_dma_bank_data;
   wire [UST_LANES-1:0] mem_dma_bank_mask;
   wire [BUS_W-1:0] mem_memw_bank_wide;
-  wire [FP_BUS_W-1:0] mem_memw_bank_data;
   wire [UST_LANES-1:0] mem_memw_bank_mask;
 
   // each lane's mask bit rides with its data
@@ -327,17 +343,6 @@ module ust_mem (
       ust_fp_narrow u_dma_im (
           .a(dma_mem_wdata[lane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]),
           .y(mem_dma_narrow[lane*UST_CFP24_W+UST_FP24_W+:UST_FP24_W])
-      );
-
-      // narrowing commutes with the rotation, so the write port keeps one rotator
-      ust_fp_narrow u_memw_re (
-          .a(mem_memw_bank_wide[lane*UST_CWIDE_W+:UST_WIDE_W]),
-          .y(mem_memw_bank_data[lane*UST_CFP24_W+:UST_FP24_W])
-      );
-
-      ust_fp_narrow u_memw_im (
-          .a(mem_memw_bank_wide[lane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]),
-          .y(mem_memw_bank_data[lane*UST_CFP24_W+UST_FP24_W+:UST_FP24_W])
       );
     end
   endgenerate
@@ -382,6 +387,70 @@ module ust_mem (
   wire [UST_LANES-1:0] mem_dma_bank_wr = mem_dma_ok & mem_dma_bank_mask;
   wire [UST_LANES-1:0] mem_memw_bank_wr = mem_memw_ok & mem_memw_bank_mask;
 
+  // Writes to the flop regions land a cycle late. Their banks register the read address and
+  // select the word after it, so a read still returns the word from before a write of its cycle.
+  reg [1:0] mem_dma_wr_v_s1;
+  reg [UST_LANES-1:0] mem_dma_bank_wr_s1;
+  reg [CRD_BUS_W-1:0] mem_dma_row_s1;
+  reg [CRD_BUS_W-1:0] mem_dma_col_s1;
+  reg [FP_BUS_W-1:0] mem_dma_bank_data_s1;
+  reg [1:0] mem_memw_wr_v_s1;
+  reg mem_memw_wr_g_s1;
+  reg mem_memw_wr_gram_s1;
+  reg mem_memw_wr_hvs_s1;
+  reg [UST_LANES-1:0] mem_memw_bank_wr_s1;
+  reg [CRD_BUS_W-1:0] mem_memw_row_s1;
+  reg [CRD_BUS_W-1:0] mem_memw_col_s1;
+  reg [BUS_W-1:0] mem_memw_bank_wide_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_dma_wr_v_s1 <= 2'b00;
+      mem_memw_wr_v_s1 <= 2'b00;
+      mem_memw_wr_g_s1 <= 1'b0;
+      mem_memw_wr_gram_s1 <= 1'b0;
+      mem_memw_wr_hvs_s1 <= 1'b0;
+    end else begin
+      mem_dma_wr_v_s1 <= mem_dma_wr_v;
+      mem_memw_wr_v_s1 <= mem_memw_wr_v;
+      mem_memw_wr_g_s1 <= mem_memw_wr_g;
+      mem_memw_wr_gram_s1 <= mem_memw_wr_gram;
+      mem_memw_wr_hvs_s1 <= mem_memw_wr_hvs;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|mem_dma_wr_v) begin
+      mem_dma_bank_wr_s1 <= mem_dma_bank_wr;
+      mem_dma_row_s1 <= mem_dma_row;
+      mem_dma_col_s1 <= mem_dma_col;
+      mem_dma_bank_data_s1 <= mem_dma_bank_data;
+    end
+    if (mem_memw_wr) begin
+      mem_memw_bank_wr_s1 <= mem_memw_bank_wr;
+      mem_memw_row_s1 <= mem_memw_row;
+      mem_memw_col_s1 <= mem_memw_col;
+      mem_memw_bank_wide_s1 <= mem_memw_bank_wide;
+    end
+  end
+
+  // narrowing commutes with the rotation, so the write port keeps one rotator
+  wire [FP_BUS_W-1:0] mem_memw_bank_data_s1;
+
+  generate
+    for (lane = 0; lane < UST_LANES; lane = lane + 1) begin : g_narrow_s1
+      ust_fp_narrow u_memw_re (
+          .a(mem_memw_bank_wide_s1[lane*UST_CWIDE_W+:UST_WIDE_W]),
+          .y(mem_memw_bank_data_s1[lane*UST_CFP24_W+:UST_FP24_W])
+      );
+
+      ust_fp_narrow u_memw_im (
+          .a(mem_memw_bank_wide_s1[lane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]),
+          .y(mem_memw_bank_data_s1[lane*UST_CFP24_W+UST_FP24_W+:UST_FP24_W])
+      );
+    end
+  endgenerate
+
   // H, two buffers in one-port macros, written by the DMA only
   wire [FP_BUS_W-1:0] mem_h_rdata[0:1];
 
@@ -421,15 +490,17 @@ module ust_mem (
   endgenerate
 
   // V, two buffers in flops
-  wire [ FP_BUS_W-1:0] mem_v_rdata  [0:1];
-  wire [UST_LANES-1:0] mem_v_wr_en  [0:1];
-  wire [CRD_BUS_W-1:0] mem_v_wr_row [0:1];
-  wire [CRD_BUS_W-1:0] mem_v_wr_col [0:1];
-  wire [ FP_BUS_W-1:0] mem_v_wr_data[0:1];
+  wire [ FP_BUS_W-1:0] mem_v_rdata     [0:1];
+  wire [UST_LANES-1:0] mem_v_wr_en     [0:1];
+  wire [UST_LANES-1:0] mem_v_wr_en_s1  [0:1];
+  wire [ FP_BUS_W-1:0] mem_v_wr_data_s1[0:1];
 
   generate
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_v
       wire v_dma_wr = mem_dma_wr_v[buffer];
+      wire v_dma_wr_s1 = mem_dma_wr_v_s1[buffer];
+      wire [CRD_BUS_W-1:0] v_wr_row_s1 = v_dma_wr_s1 ? mem_dma_row_s1 : mem_memw_row_s1;
+      wire [CRD_BUS_W-1:0] v_wr_col_s1 = v_dma_wr_s1 ? mem_dma_col_s1 : mem_memw_col_s1;
       wire v_mema = mem_mema_rd_v[buffer];
       wire [UST_LANES-1:0] v_rd_en = v_mema ? mem_mema_ok :
           mem_dma_rd_v[buffer] ? mem_dmar_ok : {UST_LANES{1'b0}};
@@ -441,9 +512,9 @@ module ust_mem (
 
       assign mem_v_wr_en[buffer] = v_dma_wr ? mem_dma_bank_wr :
           mem_memw_wr_v[buffer] ? mem_memw_bank_wr : {UST_LANES{1'b0}};
-      assign mem_v_wr_row[buffer] = v_dma_wr ? mem_dma_row : mem_memw_row;
-      assign mem_v_wr_col[buffer] = v_dma_wr ? mem_dma_col : mem_memw_col;
-      assign mem_v_wr_data[buffer] = v_dma_wr ? mem_dma_bank_data : mem_memw_bank_data;
+      assign mem_v_wr_en_s1[buffer] = v_dma_wr_s1 ? mem_dma_bank_wr_s1 :
+          mem_memw_wr_v_s1[buffer] ? mem_memw_bank_wr_s1 : {UST_LANES{1'b0}};
+      assign mem_v_wr_data_s1[buffer] = v_dma_wr_s1 ? mem_dma_bank_data_s1 : mem_memw_bank_data_s1;
 
       ust_mem_region #(
           .ROWS (UST_M_MAX),
@@ -452,10 +523,10 @@ module ust_mem (
           .KIND (KIND_1R1W)
       ) u_v (
           .clk(clk),
-          .wr_en(mem_v_wr_en[buffer]),
-          .wr_row(mem_v_wr_row[buffer]),
-          .wr_col(mem_v_wr_col[buffer]),
-          .wr_data(mem_v_wr_data[buffer]),
+          .wr_en(mem_v_wr_en_s1[buffer]),
+          .wr_row(v_wr_row_s1),
+          .wr_col(v_wr_col_s1),
+          .wr_data(mem_v_wr_data_s1[buffer]),
           .rd0_en(v_rd_en),
           .rd0_row(v_rd_row),
           .rd0_col(v_rd_col),
@@ -479,10 +550,10 @@ module ust_mem (
       .KIND (KIND_2R1W)
   ) u_g (
       .clk(clk),
-      .wr_en(mem_memw_wr_g ? mem_memw_bank_wr : {UST_LANES{1'b0}}),
-      .wr_row(mem_memw_row),
-      .wr_col(mem_memw_col),
-      .wr_data(mem_memw_bank_data),
+      .wr_en(mem_memw_wr_g_s1 ? mem_memw_bank_wr_s1 : {UST_LANES{1'b0}}),
+      .wr_row(mem_memw_row_s1),
+      .wr_col(mem_memw_col_s1),
+      .wr_data(mem_memw_bank_data_s1),
       .rd0_en(mem_mema_rd_g ? mem_mema_ok : {UST_LANES{1'b0}}),
       .rd0_row(mem_mema_row),
       .rd0_col(mem_mema_col),
@@ -508,10 +579,10 @@ module ust_mem (
       .KIND (KIND_1R1W)
   ) u_gram (
       .clk(clk),
-      .wr_en(mem_memw_wr_gram ? mem_memw_bank_wr : {UST_LANES{1'b0}}),
-      .wr_row(mem_memw_row),
-      .wr_col(mem_memw_col),
-      .wr_data(mem_memw_bank_wide),
+      .wr_en(mem_memw_wr_gram_s1 ? mem_memw_bank_wr_s1 : {UST_LANES{1'b0}}),
+      .wr_row(mem_memw_row_s1),
+      .wr_col(mem_memw_col_s1),
+      .wr_data(mem_memw_bank_wide_s1),
       .rd0_en(mem_chol_rd_gram ? mem_chol_ok : {UST_LANES{1'b0}}),
       .rd0_row(mem_chol_row),
       .rd0_col(mem_chol_col),
@@ -529,10 +600,10 @@ module ust_mem (
       .KIND (KIND_1R1W)
   ) u_hvs (
       .clk(clk),
-      .wr_en(mem_memw_wr_hvs ? mem_memw_bank_wr : {UST_LANES{1'b0}}),
-      .wr_row(mem_memw_row),
-      .wr_col(mem_memw_col),
-      .wr_data(mem_memw_bank_wide),
+      .wr_en(mem_memw_wr_hvs_s1 ? mem_memw_bank_wr_s1 : {UST_LANES{1'b0}}),
+      .wr_row(mem_memw_row_s1),
+      .wr_col(mem_memw_col_s1),
+      .wr_data(mem_memw_bank_wide_s1),
       .rd0_en(mem_user_rd_hvs ? mem_user_ok : {UST_LANES{1'b0}}),
       .rd0_row(mem_user_row),
       .rd0_col(mem_user_col),
@@ -718,11 +789,7 @@ module ust_mem (
   // V column exponent trackers, four cycles behind the write
   generate
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_vexp
-      wire [EXP_BUS_W-1:0] vexp_bank_re;
-      wire [EXP_BUS_W-1:0] vexp_bank_im;
       wire [EXP_BUS_W-1:0] vexp_bank_max;
-      reg [EXP_BUS_W-1:0] vexp_re_s1;
-      reg [EXP_BUS_W-1:0] vexp_im_s1;
       reg vexp_wr_s1;
       reg vexp_clear_s1;
       reg vexp_col_s1;
@@ -741,19 +808,25 @@ module ust_mem (
       wire vexp_col = mem_dma_wr_v[buffer] ? dma_mem_col : mac_memw_col;
       wire [UST_IDX_W-1:0] vexp_major = mem_dma_wr_v[buffer] ? dma_mem_major : mac_memw_major;
 
-      // exponents of each written element, zero for banks not written
+      // Exponents of each element of the write stage, zero for banks not written. Those of the
+      // array's writes are formed from the wide data, because the whole narrowing is too slow to
+      // share the cycle with the reduction.
       for (lane = 0; lane < UST_LANES; lane = lane + 1) begin : g_bank
-        wire bank_wr = mem_v_wr_en[buffer][lane];
-        wire [UST_EXP_W-1:0] bank_re =
-            mem_v_wr_data[buffer][lane*UST_CFP24_W+UST_FP24_FRAC_W+:UST_EXP_W];
-        wire [UST_EXP_W-1:0] bank_im =
-            mem_v_wr_data[buffer][lane*UST_CFP24_W+UST_FP24_W+UST_FP24_FRAC_W+:UST_EXP_W];
-        wire [UST_EXP_W-1:0] bank_re_s1 = vexp_re_s1[lane*UST_EXP_W+:UST_EXP_W];
-        wire [UST_EXP_W-1:0] bank_im_s1 = vexp_im_s1[lane*UST_EXP_W+:UST_EXP_W];
-        assign vexp_bank_re[lane*UST_EXP_W+:UST_EXP_W] = bank_wr ? bank_re : {UST_EXP_W{1'b0}};
-        assign vexp_bank_im[lane*UST_EXP_W+:UST_EXP_W] = bank_wr ? bank_im : {UST_EXP_W{1'b0}};
+        wire bank_wr_s1 = mem_v_wr_en_s1[buffer][lane];
+        wire [NARROW_IN_W-1:0] bank_wide_re_s1 =
+            mem_memw_bank_wide_s1[lane*UST_CWIDE_W+NARROW_DROP_W-1+:NARROW_IN_W];
+        wire [NARROW_IN_W-1:0] bank_wide_im_s1 =
+            mem_memw_bank_wide_s1[lane*UST_CWIDE_W+UST_WIDE_W+NARROW_DROP_W-1+:NARROW_IN_W];
+        wire [UST_EXP_W-1:0] bank_memw_re_s1 = narrow_exp(bank_wide_re_s1);
+        wire [UST_EXP_W-1:0] bank_memw_im_s1 = narrow_exp(bank_wide_im_s1);
+        wire [UST_EXP_W-1:0] bank_re_s1 = mem_dma_wr_v_s1[buffer] ?
+            mem_dma_bank_data_s1[lane*UST_CFP24_W+UST_FP24_FRAC_W+:UST_EXP_W] : bank_memw_re_s1;
+        wire [UST_EXP_W-1:0] bank_im_s1 = mem_dma_wr_v_s1[buffer] ?
+            mem_dma_bank_data_s1[lane*UST_CFP24_W+UST_FP24_W+UST_FP24_FRAC_W+:UST_EXP_W] :
+            bank_memw_im_s1;
+        wire [UST_EXP_W-1:0] bank_top_s1 = (bank_im_s1 > bank_re_s1) ? bank_im_s1 : bank_re_s1;
         assign vexp_bank_max[lane*UST_EXP_W+:UST_EXP_W] =
-            (bank_im_s1 > bank_re_s1) ? bank_im_s1 : bank_re_s1;
+            bank_wr_s1 ? bank_top_s1 : {UST_EXP_W{1'b0}};
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -775,9 +848,7 @@ module ust_mem (
       end
 
       always @(posedge clk) begin
-        vexp_re_s1 <= vexp_bank_re;
-        vexp_im_s1 <= vexp_bank_im;
-        vexp_col_s1 <= vexp_col;
+        vexp_col_s1   <= vexp_col;
         vexp_major_s1 <= vexp_major;
       end
 
@@ -816,8 +887,8 @@ module ust_mem (
       end
 
       always @(posedge clk) begin
-        vexp_row_s2 <= vexp_row_exp[VEXP_W-1:0];
-        vexp_col_s2 <= vexp_col_s1;
+        vexp_row_s2   <= vexp_row_exp[VEXP_W-1:0];
+        vexp_col_s2   <= vexp_col_s1;
         vexp_major_s2 <= vexp_major_s1;
       end
 

@@ -150,7 +150,8 @@ module ust_mem_region #(
       end else if (KIND == KIND_1R1W) begin : g_1r1w
         ust_ram_1r1w #(
             .DEPTH(DEPTH),
-            .WIDTH(WIDTH)
+            .WIDTH(WIDTH),
+            .ADDR_REG(1)
         ) u_ram (
             .clk(clk),
             .wr_en(wr_en[bank]),
@@ -164,7 +165,8 @@ module ust_mem_region #(
       end else if (KIND == KIND_2R1W) begin : g_2r1w
         ust_ram_2r1w #(
             .DEPTH(DEPTH),
-            .WIDTH(WIDTH)
+            .WIDTH(WIDTH),
+            .ADDR_REG(1)
         ) u_ram (
             .clk(clk),
             .wr_en(wr_en[bank]),

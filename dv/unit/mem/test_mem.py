@@ -384,3 +384,46 @@ async def test_random_traffic(dut):
         assert bench.stats.get(name, 0) > 5, f"too few {name}"
     assert bench.stats["vexp checks"] > 8000
     assert bench.stats["vexp changes"] > 500
+
+
+# write port, region, read port, and whether the two may meet in one cycle
+BESIDE_CASES = (
+    ("memw", RGN_V, "mema", True),
+    ("memw", RGN_HVS, "user", True),
+    ("memw", RGN_G, "mema", False),
+    ("memw", RGN_G, "mems", False),
+    ("memw", RGN_GRAM, "chol", False),
+    ("dma", RGN_V, "dmar", False),
+    ("dma", RGN_V, "mema", False),
+    ("dma", RGN_H, "mema", False),
+    ("dma", RGN_H, "mems", False),
+)
+
+
+@cocotb.test()
+async def test_read_beside_write(dut):
+    """A read in the cycle of a write to its elements returns the old words, one cycle later the new ones."""
+    bench = Bench(dut, seed=5)
+    await bench.reset()
+    await bench.prefill()
+    for _ in range(12):
+        for write_port, region, read_port, together in BESIDE_CASES:
+            write = bench.random_op(write_port)
+            while write["region"] != region:
+                write = bench.random_op(write_port)
+            read = dict(write, port=read_port, we=False)
+            read.pop("mask")
+            read.pop("wdata")
+            if together:
+                bench.count("reads beside a write")
+                await bench.cycle([write, read])
+            else:
+                await bench.cycle([write])
+            bench.count("reads after a write")
+            await bench.cycle([read])
+            await bench.cycle([])
+    for _ in range(RD_LAT):
+        await bench.cycle([])
+    assert bench.stats["reads beside a write"] == 24
+    assert bench.stats["reads after a write"] == 12 * len(BESIDE_CASES)
+    assert bench.stats["lanes checked"] > 12 * len(BESIDE_CASES) * bench.lanes // 2
