@@ -145,8 +145,8 @@ so that no address bit drives the select of a whole bank. Writes to the flop reg
 and HVS) first pass a write stage that registers the bank coordinates, bank enables and rotated
 data, so a flop bank takes a write one cycle after its request. Because the flop bank selects
 its word after the write of the same edge has landed, this delay is what gives a read the word
-from before a write of its own cycle. H is written straight into its macros, which return the
-old word at a write of the same edge.
+from before a write of its own cycle. H is written straight into its macros, which take a read
+at the edge that ends its request cycle and so need no such delay.
 
 .. list-table::
    :header-rows: 1
