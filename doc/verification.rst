@@ -530,7 +530,7 @@ seen.
    * - iterations I
      - 1 to 8, the whole range of the descriptor
    * - rounds R
-     - 4 to 8
+     - 1 to 10, the whole range of the descriptor
 
 The jobs run in shards of the same set (``ACCURACY_SHARDS``, 4 by default), each in its own
 simulation. Each shard also compares its jobs with the reference model under the tolerances of

@@ -6,7 +6,7 @@ SNR_RANGE_DB = (-5.0, 30.0)
 SPREAD_DB = 40.0
 BUDGETS = (0.25, 1.0, 4.0, 64.0)
 ITERATIONS = (1, 8)
-ROUNDS = (4, 8)
+ROUNDS = (1, 10)
 
 # Every configuration is drawn from this fixed master seed and its own index. The value was set
 # once before the first run over 1 to 8 iterations and must not be changed after seeing results.
