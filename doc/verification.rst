@@ -95,6 +95,10 @@ The emitted V is compared as a whole and column by column. The checker's own tes
        refused, after every branch within the limit has been tried
    * - ``test_low_power_with_positive_mu_is_caught``
      - power below 0.97 P with mu > 0 is refused
+   * - ``test_positive_mu_against_zero_is_caught``
+     - a record with mu = 0.02 where the model's mu is zero is refused, in a job whose emitted
+       power of 0.98 P leaves the 0.97 P floor silent. A nonzero value never lies within a relative
+       tolerance of zero.
    * - ``test_rejected_job``, ``test_rejected_without_record``
      - rejected jobs with and without a record
    * - ``test_neighbouring_stop_is_accepted``
@@ -275,8 +279,8 @@ Descriptor and validation
    * - each reject reason, lowest-numbered reason wins
      - ``test_ctl.test_rejects``
      - ``rejects_small``, ``rejects_large``
-   * - a rejected job followed by a good job, at the top level (reasons 1, 2, 4, 5, 7, 9, 11, 13,
-       14 and 15)
+   * - a rejected job followed by a good job, at the top level (every reason from 1 to 15 but
+       the reserved 6)
      - ``test_top.test_rejects_then_good``, ``test_top.test_backpressure`` (reason 1)
      - ``top_rejected``, ``top_reject_m`` to ``top_reject_v_addr``
    * - misaligned record address retires through the completion FIFO only
@@ -285,9 +289,6 @@ Descriptor and validation
    * - a bad descriptor fetched while the job ahead loads its H
      - ``test_system.test_bad_behind_prefetch``
      - not measured
-   * - reasons 3, 8, 10 and 12 at the top level
-     - not covered yet
-     - ``top_reject_nrx``, ``top_reject_rounds``, ``top_reject_alpha``, ``top_reject_threshold``
 
 Memory port
 ~~~~~~~~~~~

@@ -108,6 +108,20 @@ def test_low_power_with_positive_mu_is_caught(good):
     assert any("below 0.97 P" in e for e in check_job(res, obs))
 
 
+# A budget that mu = 0 meets, with the emitted power at 0.98 P, so that the 0.97 P floor does
+# not see a small positive mu in the record. The mu rule must.
+def test_positive_mu_against_zero_is_caught():
+    rng = np.random.default_rng(5)
+    job = uj.random_job(rng, 16, [(4, 1)], snr_db=5.0, iters=3, rounds=5, tag=0x79, base=0x40000)
+    res = run(job)
+    assert res.mu == 0.0 and all(it.search.mu == 0.0 for it in res.iterations)
+    assert 0.97 < um.power(res.v_emitted()) / job.power <= 1.0
+    obs = observed_from(res)
+    assert check_job(res, obs) == []
+    obs.record[2] = bf.wide_bits(0.02)
+    assert any(e.startswith("mu = 0.02, model 0") for e in check_job(res, obs))
+
+
 def test_rejected_job():
     rng = np.random.default_rng(4)
     job = uj.random_job(rng, 2, [(1, 1)], tag=0x77, base=0x40000)

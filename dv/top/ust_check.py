@@ -44,8 +44,11 @@ def stop_of(status):
     return kinds[0], kinds[1:]
 
 
+# a nonzero value against a zero one is never within a relative tolerance
 def rel_err(a, b):
-    return abs(a - b) / abs(b) if b != 0 else abs(a)
+    if b == 0:
+        return 0.0 if a == 0 else np.inf
+    return abs(a - b) / abs(b)
 
 
 # strict_bits names the bits of NUMERIC, MU0_INFEASIBLE and SEARCH_FAIL that a directed
