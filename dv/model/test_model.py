@@ -187,6 +187,18 @@ def test_search_quarter_points_on_bit_patterns():
     assert found.probes[-1].mu == 1.0 and len(found.probes) == 1 + 3 * 3 + 1
 
 
+# near the bottom of the range a quarter point can fall below the smallest exponent field
+def test_search_points_below_the_range_are_zero():
+    assert um.f32_value(0x00600000) == 0.0 and um.f32_value(0x80000001) == 0.0
+    assert um.f32_value(0x00800000) == 2.0**-126
+    # p(0) = 4 P, mu_hi = 2^-125 and mu_lo flushes, so the first quarter point has exponent 0
+    b_mat = np.eye(1, dtype=np.complex128) * 2.0**-125
+    d_mat = np.eye(1, dtype=np.complex128) * 2.0**-61.5
+    found = um.search(b_mat, d_mat, 1.0, 1)
+    assert found.probes[0].feasible and found.mu_hi == 2.0**-125 and found.mu_lo == 0.0
+    assert [pr.mu for pr in found.probes[1:4]] == [0.0, 2.0**-126, 1.5 * 2.0**-126]
+
+
 def test_search_fail_when_final_probe_infeasible():
     b_mat = np.eye(2, dtype=np.complex128)
     d_mat = np.eye(2, dtype=np.complex128)

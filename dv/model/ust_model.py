@@ -455,7 +455,10 @@ def f32_bits(value):
     return int(np.array(value, dtype=np.float32).view(np.uint32))
 
 
+# a pattern with exponent field 0 is zero in the wide format, not a float32 denormal
 def f32_value(bits):
+    if not (bits >> 23) & 0xFF:
+        return 0.0
     return float(np.array(bits, dtype=np.uint32).view(np.float32))
 
 
