@@ -451,7 +451,8 @@ Algorithm
      - ``search_final_skipped``
    * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted
      - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1, ||X||_F^2
-       saturates at every probe, mu_hi included)
+       saturates at every probe, mu_hi included), ``test_closure.test_later_search_fail``
+       (iteration 3 of 4, V_3 emitted with the mu of iteration 2, below)
      - ``search_fail_flag``, ``top_search_fail``, ``top_search_fail_job``
    * - A near both ends of the wide range (2^-70 and 2^70 scale, diagonals near 2^126), where
        the products conj(a_ki) a_kj leave the wide range, and the infeasibility rule when such a
@@ -467,6 +468,24 @@ Algorithm
    * - jobs back to back with the next job fetched ahead
      - ``test_top.test_back_to_back``
      - ``top_ok``
+
+In exact arithmetic the probe at the initial mu_hi always passes. When probe 0 is feasible, p,
+||Y||_F^2, ||X||_F^2 and the ratio of each pivot to its diagonal all move the safe way as mu
+grows. When it is not, mu_hi >= ||D||_F^2 / (4P) keeps ||Y||_F^2 at or below 4P, and
+mu_hi >= 2^-13 of the largest diagonal of B keeps every pivot above its limit. ``SEARCH_FAIL``
+therefore needs the ends of the wide range: ||X||_F^2 (or, with P near 2^126, ||Y||_F^2 or p)
+saturating at mu_hi, or mu_hi flushing to zero. At a fixed shape and SNR, ||X||_F^2 scales as
+P^2 / alpha, so one weight scale sets where saturation begins. A job that fails in a later
+iteration needs ||X||_F^2 at that iteration's mu_hi to exceed that of the last probe of every
+earlier iteration. Model runs over a few hundred random shapes and weight scales found no such
+job where an earlier search had been pushed up by saturated probes. The larger mu moves V
+towards a weighted matched filter, which in those runs lowered ||X||_F^2 at the next mu_hi.
+``test_later_search_fail`` avoids this with a budget that mu = 0 meets. One user starts from a
+warm V far below P, and each iteration adds about 2 to its SINR and about 20% to ||X_0||_F^2,
+while p(0) stays below 1% of P. With alpha = 2^-64.7 the probes of iterations 1 and 2 stay below
+0.91 of the largest wide value and every probe of iteration 3 lies above 1.10 of it. The record
+then holds n = 3, mu = 0 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_3 is
+emitted.
 
 Performance
 ~~~~~~~~~~~

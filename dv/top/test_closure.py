@@ -132,6 +132,23 @@ def search_fail_job(tag, base):
     return job
 
 
+# One user at 30 dB and a warm V_1 far below P = 2^40, with an SINR of 3. p(0) stays below 1% of
+# P, so mu = 0, and each iteration raises the power of V and ||X_0||_F^2 by about 20% or more. With
+# alpha = 2^-64.7 the probes of iterations 1 and 2 stay below 0.91 of the largest wide value and
+# every probe of iteration 3, mu_hi included, lies above 1.10 of it, so the search of iteration 3
+# fails and V_3 is emitted.
+def later_search_fail_job(tag, base, m=8):
+    rng = np.random.default_rng(31)
+    h = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (1, m))), 1, m)
+    gain = float(np.sum(np.abs(h) ** 2))
+    power = 2.0**40
+    sigma2 = wide(power * 2.0**-10 * gain)
+    v = np.conj(h.T) * np.sqrt(3.0 * sigma2) / gain
+    v = bf.image_matrix(bf.matrix_image(v.T), 1, m).T
+    return uj.Job(m=m, users=[(1, 1)], alpha=[wide(2.0**-64.7)], sigma2=[sigma2], power=power, h=h, iters=4,
+                  rounds=6, warm=True, v_warm=v, tag=tag, base=base)
+
+
 def probe_margin(search, budget):
     worst = np.inf
     for probe in search.probes[1:]:
@@ -203,6 +220,33 @@ async def test_search_fail(dut):
     want = um.BIT_SEARCH_FAIL | um.BIT_START_V | um.BIT_MU0_INFEASIBLE
     assert expected.status & want == want, f"model status {expected.status:#x}"
     report(await bench.run_jobs([job], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_later_search_fail(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = later_search_fail_job(tag_of(bench, 5), bench.slot())
+    expected = bench.load(job)
+    assert expected.outcomes() == {(3, "search_fail", 3)}, f"model outcomes {sorted(expected.outcomes())}"
+
+    # distance of every probe from saturation
+    for i, it in enumerate(expected.iterations[:3], 1):
+        ratios = [probe.x2 / bf.WIDE_MAX for probe in it.search.probes]
+        bench.log.info("iteration %d: %d probes, ||X||^2 from %.3f to %.3f of the largest wide value",
+                       i, len(ratios), min(ratios), max(ratios))
+        if i < 3:
+            assert it.search.mu == 0.0 and max(ratios) < 0.95, f"iteration {i} near saturation"
+        else:
+            assert min(ratios) > 1.05 and all(probe.cause == "saturation" for probe in it.search.probes)
+    want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE
+    assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
+    assert expected.n == 3 and expected.mu == 0.0 and expected.emit == 3
+
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
 
