@@ -263,7 +263,10 @@ Reset
        ``test_user.test_reset_in_iteration``
      - reset arms in branch coverage
    * - reset during the multiplier search at the top level
-     - ``test_review.test_reset_during_search`` (large build only)
+     - ``test_review.test_reset_during_search`` (large build only). The job is reset at the cycle
+       at which the same job with R = 1 opens its store. From the port timing of both runs the
+       test shows that this cycle lies before the end of the search with R = 10, assuming that
+       every round of a job takes the same cycles.
      - not measured
 
 Descriptor and validation

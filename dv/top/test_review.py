@@ -68,6 +68,7 @@ class PortTimes:
     def __init__(self, bench):
         self.bench = bench
         self.ar = []
+        self.r = []
         self.aw = []
         self.b = []
         self.task = None
@@ -84,6 +85,8 @@ class PortTimes:
             await RisingEdge(dut.clk)
             if bit(dut.m_axi_arvalid) == 1 and bit(dut.m_axi_arready) == 1:
                 self.ar.append(self.bench.cycle)
+            if bit(dut.m_axi_rvalid) == 1 and bit(dut.m_axi_rready) == 1:
+                self.r.append(self.bench.cycle)
             if bit(dut.m_axi_awvalid) == 1 and bit(dut.m_axi_awready) == 1:
                 self.aw.append(self.bench.cycle)
             if bit(dut.m_axi_bvalid) == 1 and bit(dut.m_axi_bready) == 1:
@@ -319,7 +322,8 @@ async def test_single_antenna_beside_two_stream(dut):
     bench.assert_clean()
 
 
-# cycles from the push to the first AW, which opens the store of the emitted V
+# cycles from the push to the first AW, which opens the store of the emitted V, and to the last R
+# beat before it, which ends the H read
 async def first_write(bench, job):
     times = PortTimes(bench)
     bench.ram.written.clear()
@@ -329,7 +333,8 @@ async def first_write(bench, job):
     failures = await bench.finish([job], [expected], pushed)
     times.stop()
     report(failures)
-    return times.aw[0] - pushed[0]
+    last_read = max(cycle for cycle in times.r if cycle < times.aw[0])
+    return times.aw[0] - pushed[0], last_read - pushed[0]
 
 
 async def release_with_read(bench):
@@ -356,10 +361,20 @@ async def test_reset_during_search(dut):
     # both jobs run the same steps up to the search, so the short one stores V at a cycle where
     # the long one is still searching, as long as VX and the scale take fewer cycles than the
     # nine extra rounds
-    short_cycles = await first_write(bench, short_search)
-    long_cycles = await first_write(bench, long_search)
-    bench.log.info("first AW %d cycles after the push with R = 1, %d with R = 10", short_cycles, long_cycles)
-    assert long_cycles - short_cycles >= 200, "nine more rounds should take at least 200 cycles"
+    short_cycles, h_loaded = await first_write(bench, short_search)
+    long_cycles, _ = await first_write(bench, long_search)
+    extra = long_cycles - short_cycles
+    bench.log.info("first AW %d cycles after the push with R = 1, %d with R = 10, H loaded after %d",
+                   short_cycles, long_cycles, h_loaded)
+    assert extra >= 200, "nine more rounds should take at least 200 cycles"
+
+    # The reset lands in the long job's search when the short job's steps after its search take
+    # fewer cycles than the extra rounds. Those steps take at most the short job's time after its
+    # H read less its own search, which holds a round, and a round is at least a tenth of the
+    # extra cycles (nine rounds and perhaps one final probe), so the bound below is enough.
+    assert short_cycles - h_loaded < 1.1 * extra, (
+        f"{short_cycles - h_loaded} cycles from the H read to the store with R = 1 against {extra} extra "
+        f"cycles with R = 10, so the reset may miss the search")
 
     bench.ram.written.clear()
     resp, pushed = await bench.push(long_search.desc_addr)
