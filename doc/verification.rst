@@ -211,7 +211,8 @@ Registers and queue
      - ``test_closure.test_push_partial_strobes``
      - ``top_push_strobes``
    * - AW and W in either order or together
-     - ``test_system.test_random_handshakes`` (random pauses on every register channel)
+     - ``test_system.test_random_handshakes`` (random pauses on every register channel, and a
+       check that writes with AW first, with W first and with both together all occurred)
      - not measured
    * - push refused when the queue holds 32 entries or the address is misaligned, ``ERROR`` bits
      - ``test_top.test_refused_pushes``, ``test_ctl.test_push_refused``
@@ -598,8 +599,8 @@ figures.
      - ``test_user.test_pace``, ``test_review.test_latency_full_size``
      - the pace of ``ust_user`` and the latency. The HV utilization at M = 32 is not covered yet.
    * - 8
-     - ``test_top.test_reset_mid_job``, ``test_system.test_reset_in_traffic``,
-       ``test_review.test_reset_during_search``
+     - ``test_top.test_reset_mid_job``, ``test_system.test_reset_in_traffic`` (reset on an R beat
+       and on a W beat that is not the last of its burst), ``test_review.test_reset_during_search``
      - top-level jobs
    * - 9
      - ``test_top.test_refused_pushes``, ``test_top.test_rejects_then_good``,

@@ -109,15 +109,52 @@ async def fresh(dut):
     return bench
 
 
+# the cycles at which the register master starts to present each AW and each W
+class WriteStarts:
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.starts = {"aw": [], "w": []}
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        live = {"aw": False, "w": False}
+        while True:
+            await RisingEdge(dut.clk)
+            for name in live:
+                valid = bit(getattr(dut, f"s_axil_{name}valid")) == 1
+                ready = bit(getattr(dut, f"s_axil_{name}ready")) == 1
+                if valid and not live[name]:
+                    self.starts[name].append(self.bench.cycle)
+                live[name] = valid and not ready
+
+    # writes whose AW came first, whose W came first, and whose two came together
+    def orders(self):
+        self.task.cancel()
+        pairs = list(zip(self.starts["aw"], self.starts["w"]))
+        return (sum(aw < w for aw, w in pairs), sum(w < aw for aw, w in pairs),
+                sum(aw == w for aw, w in pairs))
+
+
 @cocotb.test()
 async def test_random_handshakes(dut):
     bench = await fresh(dut)
+    starts = WriteStarts(bench)
     failures = []
     for seed, busy in ((None, 0.0), (3, 0.3), (5, 0.6)):
         bench.backpressure(seed, busy)
         bench.register_pauses(seed)
         jobs = [small_job(bench, 10 * (seed or 1) + i) for i in range(3)]
         failures += await bench.run_jobs(jobs)
+
+    # writes that change nothing, until AW and W have met in every order
+    bench.register_pauses(7, busy=0.5)
+    for _ in range(24):
+        await bench.write_ok(REG_ERROR, 0)
+    aw_first, w_first, together = starts.orders()
+    bench.log.info("register writes: AW first %d, W first %d, together %d", aw_first, w_first, together)
+    assert aw_first and w_first and together, "AW and W did not meet in every order"
     bench.backpressure(None)
     bench.register_pauses(None)
     report(failures)
@@ -276,11 +313,13 @@ async def reset_at(bench, trigger, limit=40000):
 async def test_reset_in_traffic(dut):
     bench = await fresh(dut)
     failures = []
+    # the burst points take a beat that is not the last of its burst, so beats are still owed
     points = [
         ("traffic", lambda: bench.fetch_state() == FETCH_HOLD),
         ("read burst", lambda: bit(dut.m_axi_rvalid) == 1 and bit(dut.m_axi_rready) == 1
-         and bench.fetch_state() == FETCH_LOAD),
-        ("write burst", lambda: bit(dut.m_axi_wvalid) == 1 and bit(dut.m_axi_wready) == 1),
+         and bit(dut.m_axi_rlast) == 0 and bench.fetch_state() == FETCH_LOAD),
+        ("write burst", lambda: bit(dut.m_axi_wvalid) == 1 and bit(dut.m_axi_wready) == 1
+         and bit(dut.m_axi_wlast) == 0),
     ]
     for i, (name, trigger) in enumerate(points):
         bench.backpressure(21 + i, 0.4)
