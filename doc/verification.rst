@@ -576,10 +576,12 @@ figures.
      - state
    * - 1
      - ``test_review.test_case1_unit_budget``, ``test_pwr.test_y_above_budget``
-     - top-level job and unit rule
+     - top-level job and unit rule. The test first asserts that some probe of the model's run is
+       infeasible by the ||Y||_F^2 rule.
    * - 2
      - ``test_review.test_case2_large_budget``, ``test_pwr.test_saturated_norm``
-     - top-level job and unit rule
+     - top-level job and unit rule. The test first asserts that the mu = 0 probe of some iteration
+       of the model's run is infeasible by saturation.
    * - 3
      - ``test_review.test_case3_mixed``, ``test_top.test_mixed_jobs``, the power and WSR invariants
        on every job

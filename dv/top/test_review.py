@@ -216,12 +216,27 @@ class Phases:
         return total
 
 
+# the model's probes that a rule of the search made infeasible, as (iteration, probe, cause)
+def infeasible_probes(expected):
+    return [(i, j, probe.cause) for i, it in enumerate(expected.iterations, 1)
+            for j, probe in enumerate(it.search.probes) if not probe.feasible]
+
+
+async def run_review_job(bench, job, cause, first_only=False):
+    bench.ram.written.clear()
+    expected = bench.load(job)
+    found = [(i, j) for i, j, why in infeasible_probes(expected) if why == cause and (j == 0 or not first_only)]
+    bench.log.info("probes of the model made infeasible by %s: %s", cause, found)
+    assert found, f"no probe of the model is infeasible by {cause}, so the case is not exercised"
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, limit=FULL_JOB_WATCHDOG))
+
+
 @cocotb.test()
 async def test_case1_unit_budget(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    job = full_size_job(bench, 1, 101, 1.0, iters=8)
-    report(await bench.run_jobs([job], limit=FULL_JOB_WATCHDOG))
+    await run_review_job(bench, full_size_job(bench, 1, 101, 1.0, iters=8), "norm")
     bench.assert_clean()
 
 
@@ -229,8 +244,7 @@ async def test_case1_unit_budget(dut):
 async def test_case2_large_budget(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    job = full_size_job(bench, 2, 101, 1024.0, iters=8)
-    report(await bench.run_jobs([job], limit=FULL_JOB_WATCHDOG))
+    await run_review_job(bench, full_size_job(bench, 2, 101, 1024.0, iters=8), "saturation", first_only=True)
     bench.assert_clean()
 
 
