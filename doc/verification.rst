@@ -95,6 +95,10 @@ The emitted V is compared as a whole and column by column. The checker's own tes
        refused, after every branch within the limit has been tried
    * - ``test_low_power_with_positive_mu_is_caught``
      - power below 0.97 P with mu > 0 is refused
+   * - ``test_positive_mu_against_zero_is_caught``
+     - a record with mu = 0.02 where the model's mu is zero is refused, in a job whose emitted
+       power of 0.98 P leaves the 0.97 P floor silent. A nonzero value never lies within a relative
+       tolerance of zero.
    * - ``test_rejected_job``, ``test_rejected_without_record``
      - rejected jobs with and without a record
    * - ``test_neighbouring_stop_is_accepted``
@@ -210,7 +214,8 @@ Registers and queue
      - ``test_closure.test_push_partial_strobes``
      - ``top_push_strobes``
    * - AW and W in either order or together
-     - ``test_system.test_random_handshakes`` (random pauses on every register channel)
+     - ``test_system.test_random_handshakes`` (random pauses on every register channel, and a
+       check that writes with AW first, with W first and with both together all occurred)
      - not measured
    * - push refused when the queue holds 32 entries or the address is misaligned, ``ERROR`` bits
      - ``test_top.test_refused_pushes``, ``test_ctl.test_push_refused``
@@ -262,7 +267,10 @@ Reset
        ``test_user.test_reset_in_iteration``
      - reset arms in branch coverage
    * - reset during the multiplier search at the top level
-     - ``test_review.test_reset_during_search`` (large build only)
+     - ``test_review.test_reset_during_search`` (large build only). The job is reset at the cycle
+       at which the same job with R = 1 opens its store. From the port timing of both runs the
+       test shows that this cycle lies before the end of the search with R = 10, assuming that
+       every round of a job takes the same cycles.
      - not measured
 
 Descriptor and validation
@@ -278,8 +286,8 @@ Descriptor and validation
    * - each reject reason, lowest-numbered reason wins
      - ``test_ctl.test_rejects``
      - ``rejects_small``, ``rejects_large``
-   * - a rejected job followed by a good job, at the top level (reasons 1, 2, 4, 5, 7, 9, 11, 13,
-       14 and 15)
+   * - a rejected job followed by a good job, at the top level (every reason from 1 to 15 but
+       the reserved 6)
      - ``test_top.test_rejects_then_good``, ``test_top.test_backpressure`` (reason 1)
      - ``top_rejected``, ``top_reject_m`` to ``top_reject_v_addr``
    * - misaligned record address retires through the completion FIFO only
@@ -288,9 +296,6 @@ Descriptor and validation
    * - a bad descriptor fetched while the job ahead loads its H
      - ``test_system.test_bad_behind_prefetch``
      - not measured
-   * - reasons 3, 8, 10 and 12 at the top level
-     - not covered yet
-     - ``top_reject_nrx``, ``top_reject_rounds``, ``top_reject_alpha``, ``top_reject_threshold``
 
 Memory port
 ~~~~~~~~~~~
@@ -453,7 +458,8 @@ Algorithm
      - ``search_final_skipped``
    * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted
      - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1, ||X||_F^2
-       saturates at every probe, mu_hi included)
+       saturates at every probe, mu_hi included), ``test_closure.test_later_search_fail``
+       (iteration 3 of 4, V_3 emitted with the mu of iteration 2, below)
      - ``search_fail_flag``, ``top_search_fail``, ``top_search_fail_job``
    * - A near both ends of the wide range (2^-70 and 2^70 scale, diagonals near 2^126), where
        the products conj(a_ki) a_kj leave the wide range, and the infeasibility rule when such a
@@ -469,6 +475,24 @@ Algorithm
    * - jobs back to back with the next job fetched ahead
      - ``test_top.test_back_to_back``
      - ``top_ok``
+
+In exact arithmetic the probe at the initial mu_hi always passes. When probe 0 is feasible, p,
+||Y||_F^2, ||X||_F^2 and the ratio of each pivot to its diagonal all move the safe way as mu
+grows. When it is not, mu_hi >= ||D||_F^2 / (4P) keeps ||Y||_F^2 at or below 4P, and
+mu_hi >= 2^-13 of the largest diagonal of B keeps every pivot above its limit. ``SEARCH_FAIL``
+therefore needs the ends of the wide range: ||X||_F^2 (or, with P near 2^126, ||Y||_F^2 or p)
+saturating at mu_hi, or mu_hi flushing to zero. At a fixed shape and SNR, ||X||_F^2 scales as
+P^2 / alpha, so one weight scale sets where saturation begins. A job that fails in a later
+iteration needs ||X||_F^2 at that iteration's mu_hi to exceed that of the last probe of every
+earlier iteration. Model runs over a few hundred random shapes and weight scales found no such
+job where an earlier search had been pushed up by saturated probes. The larger mu moves V
+towards a weighted matched filter, which in those runs lowered ||X||_F^2 at the next mu_hi.
+``test_later_search_fail`` avoids this with a budget that mu = 0 meets. One user starts from a
+warm V far below P, and each iteration adds about 2 to its SINR and about 20% to ||X_0||_F^2,
+while p(0) stays below 1% of P. With alpha = 2^-64.7 the probes of iterations 1 and 2 stay below
+0.91 of the largest wide value and every probe of iteration 3 lies above 1.10 of it. The record
+then holds n = 3, mu = 0 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_3 is
+emitted.
 
 Performance
 ~~~~~~~~~~~
@@ -533,7 +557,7 @@ seen.
    * - iterations I
      - 1 to 8, the whole range of the descriptor
    * - rounds R
-     - 4 to 8
+     - 1 to 10, the whole range of the descriptor
 
 The jobs run in shards of the same set (``ACCURACY_SHARDS``, 4 by default), each in its own
 simulation. Each shard also compares its jobs with the reference model under the tolerances of
@@ -555,10 +579,12 @@ figures.
      - state
    * - 1
      - ``test_review.test_case1_unit_budget``, ``test_pwr.test_y_above_budget``
-     - top-level job and unit rule
+     - top-level job and unit rule. The test first asserts that some probe of the model's run is
+       infeasible by the ||Y||_F^2 rule.
    * - 2
      - ``test_review.test_case2_large_budget``, ``test_pwr.test_saturated_norm``
-     - top-level job and unit rule
+     - top-level job and unit rule. The test first asserts that the mu = 0 probe of some iteration
+       of the model's run is infeasible by saturation.
    * - 3
      - ``test_review.test_case3_mixed``, ``test_top.test_mixed_jobs``, the power and WSR invariants
        on every job
@@ -578,8 +604,8 @@ figures.
      - ``test_user.test_pace``, ``test_review.test_latency_full_size``
      - the pace of ``ust_user`` and the latency. The HV utilization at M = 32 is not covered yet.
    * - 8
-     - ``test_top.test_reset_mid_job``, ``test_system.test_reset_in_traffic``,
-       ``test_review.test_reset_during_search``
+     - ``test_top.test_reset_mid_job``, ``test_system.test_reset_in_traffic`` (reset on an R beat
+       and on a W beat that is not the last of its burst), ``test_review.test_reset_during_search``
      - top-level jobs
    * - 9
      - ``test_top.test_refused_pushes``, ``test_top.test_rejects_then_good``,
