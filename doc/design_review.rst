@@ -58,15 +58,16 @@ large build), unit tests by the unit's make target and test.
      - high
      - Each probe's pivot row is held in a register at the pivot unit, and the two operations of
        a cycle come from different probes.
-     - ``test-chol`` ``test_round_cycles`` prints the cycles of a round of three probes (611 at
-       L = 16 against the plan's 530, a listed miss)
+     - ``test-chol`` ``test_round_cycles`` measures the cycles of a round of three probes (520 at
+       L = 16 against 530)
    * - 6
      - WSR_1 = 10.0, WSR_2 = 9.9, threshold 2^-7. The convergence test and the guard both fire
        with different V to emit, and convergence alone would report a 1% fall.
      - medium
      - The guard is tested first, and convergence only when the guard passes.
      - ``test-user`` ``test_guard_and_convergence`` with falls just outside and inside 2^-10;
-       ``test-ctl`` stopping rules; ``test_top.test_corner_jobs`` guard and convergence stops
+       ``test-ctl`` stopping rules; ``test_closure.test_start_v_by_guard`` (a guard stop with the
+       threshold at 0 and at 2^-7, where convergence would also fire)
    * - 7
      - ust_user at one user per 128 cycles leaves a tail of at least 256 cycles after HV, and at
        M = 32 the array idles half the time.
