@@ -15,15 +15,16 @@ PNR_UTILIZATION_ctl := 50
 PNR_TEST_ctl := dv/unit/ctl test_ctl_netlist test_registers_and_queue
 PNR_PLUSARGS_ctl := +ust_build=large
 PNR_CONTROL_ctl := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
-  ctl_dma_start ctl_mac_start ctl_user_start ctl_pwr_start ctl_pwr_scale_start
+  ctl_phase ctl_dma_rd_start ctl_dma_wr_start ctl_mem_vexp_clear ctl_mac_start ctl_user_start \
+  ctl_pwr_start ctl_pwr_scale_start
 
 PNR_TOP_dma := ust_dma
 PNR_LIST_dma := rtl/ust_large.f
 # the die of ust_dma is sized by its 5,700 pins, which need about 550 um of edge, not by its cells
 PNR_UTILIZATION_dma := 15
 PNR_TEST_dma := dv/unit/dma test_dma test_mixed
-PNR_CONTROL_dma := m_axi_arvalid m_axi_rready m_axi_awvalid m_axi_wvalid m_axi_bready dma_done \
-  dma_desc_valid dma_mem_req
+PNR_CONTROL_dma := m_axi_arvalid m_axi_rready m_axi_awvalid m_axi_wvalid m_axi_bready \
+  dma_rd_done dma_rd_err dma_wr_done dma_wr_err dma_desc_valid dma_mem_req dma_mem_we dma_memr_req
 
 # the lane array at the small build's constants, the smallest set its testbench runs
 PNR_TOP_mac := ust_mac
