@@ -1,4 +1,4 @@
-"""After reset from a random start state, every control output is 0 or 1."""
+"""After reset from an unknown start state, every control output is 0 or 1."""
 import os
 
 import cocotb
@@ -30,6 +30,8 @@ async def test_reset_known(dut):
     dut.rst_n.value = 1
     cocotb.start_soon(Clock(dut.clk, 2.5, unit="ns").start())
     await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut._log.info("%d of %d control outputs unknown before reset", len(unknown(ports)), len(ports))
 
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, RESET_CYCLES)
