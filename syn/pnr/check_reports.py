@@ -1,9 +1,11 @@
-"""Read the reports of every layout folder given and fail unless each one closed."""
+"""Read the reports of every entry folder given and fail unless each one closed."""
+import argparse
 import re
 import sys
 from pathlib import Path
 
 STEPS = ["synthesis", "layout", "signoff", "reference", "equivalence", "gate-test", "reset-known"]
+NETLIST_STEPS = ["synthesis", "gate-test", "reset-known"]
 # the reset check has nothing to look at in a unit without control outputs
 OPTIONAL_STEPS = ["reset-known"]
 CORNERS = ["WC", "BC"]
@@ -11,7 +13,7 @@ CHECKS = ["setup", "hold"]
 
 STEP_LINE = re.compile(r"step (\S+) exit (\d+) seconds (\d+)$")
 SKIP_LINE = re.compile(r"skip (\S+): (.+)$")
-LAYOUT_LINE = re.compile(r"layout (\S+) top (\S+) list (\S+)$")
+ENTRY_LINE = re.compile(r"(layout|netlist) (\S+) top (\S+) list (\S+)$")
 SLACK_LINE = re.compile(r"slack (\S+) (setup|hold) (-?[0-9.]+) tns (-?[0-9.]+)$")
 NETS_LINE = re.compile(r"nets (\d+) unrouted (\d+)$")
 CELLS_LINE = re.compile(r"cells (\d+) physical (\d+) area ([0-9.]+) core ([0-9.]+) utilization ([0-9.]+)$")
@@ -20,9 +22,12 @@ RESULTS_LINE = re.compile(r"results: (\d+) passed, (\d+) failed, (\d+) skipped$"
 
 
 class Layout:
-    def __init__(self, folder):
+    def __init__(self, folder, laid_out=True):
         self.folder = folder
         self.name = folder.name
+        self.laid_out = laid_out
+        self.kind = "layout" if laid_out else "netlist"
+        self.steps = STEPS if laid_out else NETLIST_STEPS
         self.errors = []
         self.figures = {}
         self.skipped = {}
@@ -42,9 +47,12 @@ class Layout:
         if lines is None:
             return
         steps = {}
-        for line in lines:
-            if LAYOUT_LINE.match(line):
-                continue
+        entry = ENTRY_LINE.match(lines[0]) if lines else None
+        if not entry:
+            self.fail("steps.txt: no entry line")
+        elif entry.group(1) != self.kind or entry.group(2) != self.name:
+            self.fail(f"steps.txt: entry line is '{lines[0]}', expected {self.kind} {self.name}")
+        for line in lines[1:]:
             skip = SKIP_LINE.match(line)
             if skip:
                 self.skipped[skip.group(1)] = skip.group(2)
@@ -54,7 +62,10 @@ class Layout:
                 self.fail(f"steps.txt: unparsed line: {line}")
                 continue
             steps[match.group(1)] = (int(match.group(2)), int(match.group(3)))
-        for step in STEPS:
+        for step in steps:
+            if step not in self.steps:
+                self.fail(f"step {step} does not belong to a {self.kind} entry")
+        for step in self.steps:
             if step in self.skipped and step not in OPTIONAL_STEPS:
                 self.fail(f"step {step} skipped: {self.skipped[step]}")
             elif step in self.skipped:
@@ -143,10 +154,11 @@ class Layout:
     def check(self):
         self.read_steps()
         self.read_synthesis()
-        self.read_signoff()
-        flow_reports = Path("reports") / "asap7" / self.name / "base"
-        self.read_drc(flow_reports / "5_route_drc.rpt")
-        self.read_drc(flow_reports / "6_final_drc.rpt")
+        if self.laid_out:
+            self.read_signoff()
+            flow_reports = Path("reports") / "asap7" / self.name / "base"
+            self.read_drc(flow_reports / "5_route_drc.rpt")
+            self.read_drc(flow_reports / "6_final_drc.rpt")
         self.read_results("gate-test/check.txt")
         if "reset-known" not in self.skipped:
             self.read_results("reset-known/check.txt")
@@ -162,35 +174,51 @@ def summary(layout):
         value = slack.get((corner, check))
         return "?" if value is None else f"{value:.1f}"
 
-    return (
-        f"{layout.name:6} {figures.get('synth_cells', '?'):>8} {figures.get('cells', '?'):>8} "
-        f"{figures.get('area', 0.0):>9.1f} {figures.get('utilization', 0.0):>6.1f} "
-        f"{ps('WC', 'setup'):>8} {ps('WC', 'hold'):>8} {ps('BC', 'setup'):>8} {ps('BC', 'hold'):>8} "
-        f"{figures.get('unrouted', '?'):>5} {figures.get('drc', '?'):>4} "
-        f"{seconds.get('layout', '?'):>6} {seconds.get('equivalence', '?'):>6}"
-    )
+    def value(key, form="{}"):
+        return "?" if key not in figures else form.format(figures[key])
+
+    if not layout.laid_out:
+        routed = ["-"] * 9
+    else:
+        routed = [
+            value("cells"), value("area", "{:.1f}"), value("utilization", "{:.1f}"),
+            ps("WC", "setup"), ps("WC", "hold"), ps("BC", "setup"), ps("BC", "hold"),
+            value("unrouted"), value("drc"),
+        ]
+    columns = [layout.name, value("synth_cells")] + routed + [
+        str(seconds.get(step, "-" if step not in layout.steps else "?"))
+        for step in ("synthesis", "layout", "equivalence", "gate-test")
+    ]
+    return " ".join(f"{text:>{width}}" for text, width in zip(columns, WIDTHS))
 
 
-def main(folders):
-    if not folders:
-        print("check_reports: no layout folder given")
+HEADINGS = ["entry", "synth", "routed", "area um2", "util%", "WC setup", "WC hold", "BC setup", "BC hold",
+            "open", "drc", "syn s", "pnr s", "eq s", "gate s"]
+WIDTHS = [6, 8, 8, 9, 6, 8, 8, 8, 8, 5, 4, 6, 6, 6, 7]
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("layouts", nargs="*", type=Path, help="folder of a laid-out entry")
+    parser.add_argument("--no-layout", action="append", default=[], type=Path, metavar="FOLDER",
+                        help="folder of an entry that is synthesized and simulated but not laid out")
+    args = parser.parse_args(argv)
+    entries = [Layout(folder) for folder in args.layouts]
+    entries += [Layout(folder, laid_out=False) for folder in args.no_layout]
+    if not entries:
+        print("check_reports: no entry folder given")
         return 1
-    layouts = [Layout(Path(folder)) for folder in folders]
-    failed = [layout for layout in layouts if not layout.check()]
-    print(
-        f"{'layout':6} {'synth':>8} {'routed':>8} {'area um2':>9} {'util%':>6} "
-        f"{'WC setup':>8} {'WC hold':>8} {'BC setup':>8} {'BC hold':>8} {'open':>5} {'drc':>4} "
-        f"{'pnr s':>6} {'eq s':>6}"
-    )
-    for layout in layouts:
-        print(summary(layout))
-    for layout in layouts:
-        for step, reason in layout.skipped.items():
-            print(f"check_reports: {layout.name}: {step} skipped, {reason}")
-    for layout in failed:
-        for error in layout.errors:
-            print(f"check_reports: {layout.name}: {error}")
-    print(f"check_reports: {len(layouts) - len(failed)} of {len(layouts)} layouts closed")
+    failed = [entry for entry in entries if not entry.check()]
+    print(" ".join(f"{text:>{width}}" for text, width in zip(HEADINGS, WIDTHS)))
+    for entry in entries:
+        print(summary(entry))
+    for entry in entries:
+        for step, reason in entry.skipped.items():
+            print(f"check_reports: {entry.name}: {step} skipped, {reason}")
+    for entry in failed:
+        for error in entry.errors:
+            print(f"check_reports: {entry.name}: {error}")
+    print(f"check_reports: {len(entries) - len(failed)} of {len(entries)} entries closed")
     return 1 if failed else 0
 
 
