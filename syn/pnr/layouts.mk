@@ -1,6 +1,6 @@
 # what is laid out, each with its top, file list, core utilization and gate-level test
 
-PNR_LAYOUTS := pwr ctl dma mac mem
+PNR_LAYOUTS := pwr ctl dma mac mem user chol
 PNR_DENSITY ?= 0.65
 
 PNR_TOP_pwr := ust_pwr
@@ -39,3 +39,18 @@ PNR_LIST_mem := rtl/ust_small.f
 PNR_UTILIZATION_mem := 40
 PNR_TEST_mem := dv/unit/mem test_mem test_random_traffic
 PNR_CONTROL_mem :=
+
+# receive filter and weight update at the small build, standard cells only
+PNR_TOP_user := ust_user
+PNR_LIST_user := rtl/ust_small.f
+PNR_UTILIZATION_user := 50
+PNR_TEST_user := dv/gates test_user_netlist test_two_iterations
+PNR_CONTROL_user := user_mem_req user_done
+
+# solver at the small build, with its register-file macros
+PNR_TOP_chol := ust_chol
+PNR_LIST_chol := rtl/ust_small.f
+PNR_UTILIZATION_chol := 40
+PNR_TEST_chol := dv/unit/chol test_chol test_round_sweep
+PNR_CONTROL_chol := chol_ready chol_done chol_mem_req chol_d_req
+
