@@ -1,6 +1,8 @@
-# what is laid out, each with its top, file list, core utilization and gate-level test
+# what is laid out, each with its top, file list, core utilization and gate-level test, and what is
+# only synthesized and run at gate level
 
 PNR_LAYOUTS := pwr ctl dma mac mem user chol
+PNR_NETLISTS := top
 PNR_DENSITY ?= 0.65
 
 PNR_TOP_pwr := ust_pwr
@@ -54,3 +56,10 @@ PNR_UTILIZATION_chol := 40
 PNR_TEST_chol := dv/unit/chol test_chol test_round_sweep
 PNR_CONTROL_chol := chol_ready chol_done chol_mem_req chol_d_req
 
+# the whole small build, synthesized and run at gate level but not laid out; the test takes the
+# top-level testbench from dv/top
+PNR_TOP_top := ust_top
+PNR_LIST_top := rtl/ust_small.f
+PNR_TEST_top := dv/top test_top_netlist test_smallest_job
+PNR_CONTROL_top := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid \
+  m_axi_awvalid m_axi_wvalid m_axi_bready m_axi_arvalid m_axi_rready irq
