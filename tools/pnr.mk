@@ -55,11 +55,13 @@ rm -rf $(2) && mkdir -p $(2) && cd $(2) && \
   $(PYTHON) $(ROOT)/dv/check_results.py results.xml > check.txt; rc=$$?; cat check.txt; exit $$rc
 endef
 
-# $(call pnr_synthesis,entry,extra options)
+# $(call pnr_synthesis,entry,extra options); --needed-arms builds a choice whose arms agree as gates
+# that give the agreed bits, where an unreset select would otherwise leave the cells at X in a run
+# from power-up while the RTL knows the value (FLOW-064 on the solver's fused multiply-subtract)
 define pnr_synthesis
 $(call pnr_step,$(1),synthesis,gatesyn --top $(PNR_TOP_$(1)) \
   $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
-  --sdc $(SYNTH_SDC) --same-polarity --reset rst_n --threads $(PNR_THREADS) $(2) \
+  --sdc $(SYNTH_SDC) --same-polarity --needed-arms --reset rst_n --threads $(PNR_THREADS) $(2) \
   --stat $(PNR_DIR)/$(1)/synth/cells.txt -o $(PNR_DIR)/$(1)/synth/$(PNR_TOP_$(1)).v \
   -F $(PNR_LIST_$(1)) > $(PNR_DIR)/$(1)/synth/synth.log 2>&1)
 endef
