@@ -1,6 +1,8 @@
-# what is laid out, each with its top, file list, core utilization and gate-level test
+# what is laid out, each with its top, file list, core utilization and gate-level test, and what is
+# only synthesized and run at gate level
 
-PNR_LAYOUTS := pwr ctl dma mac mem
+PNR_LAYOUTS := pwr ctl dma mac mem user chol
+PNR_NETLISTS := top
 PNR_DENSITY ?= 0.65
 
 PNR_TOP_pwr := ust_pwr
@@ -15,15 +17,16 @@ PNR_UTILIZATION_ctl := 50
 PNR_TEST_ctl := dv/unit/ctl test_ctl_netlist test_registers_and_queue
 PNR_PLUSARGS_ctl := +ust_build=large
 PNR_CONTROL_ctl := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid irq \
-  ctl_dma_start ctl_mac_start ctl_user_start ctl_pwr_start ctl_pwr_scale_start
+  ctl_phase ctl_dma_rd_start ctl_dma_wr_start ctl_mem_vexp_clear ctl_mac_start ctl_user_start \
+  ctl_pwr_start ctl_pwr_scale_start
 
 PNR_TOP_dma := ust_dma
 PNR_LIST_dma := rtl/ust_large.f
 # the die of ust_dma is sized by its 5,700 pins, which need about 550 um of edge, not by its cells
 PNR_UTILIZATION_dma := 15
 PNR_TEST_dma := dv/unit/dma test_dma test_mixed
-PNR_CONTROL_dma := m_axi_arvalid m_axi_rready m_axi_awvalid m_axi_wvalid m_axi_bready dma_done \
-  dma_desc_valid dma_mem_req
+PNR_CONTROL_dma := m_axi_arvalid m_axi_rready m_axi_awvalid m_axi_wvalid m_axi_bready \
+  dma_rd_done dma_rd_err dma_wr_done dma_wr_err dma_desc_valid dma_mem_req dma_mem_we dma_memr_req
 
 # the lane array at the small build's constants, the smallest set its testbench runs
 PNR_TOP_mac := ust_mac
@@ -38,3 +41,25 @@ PNR_LIST_mem := rtl/ust_small.f
 PNR_UTILIZATION_mem := 40
 PNR_TEST_mem := dv/unit/mem test_mem test_random_traffic
 PNR_CONTROL_mem :=
+
+# receive filter and weight update at the small build, standard cells only
+PNR_TOP_user := ust_user
+PNR_LIST_user := rtl/ust_small.f
+PNR_UTILIZATION_user := 50
+PNR_TEST_user := dv/gates test_user_netlist test_two_iterations
+PNR_CONTROL_user := user_mem_req user_done
+
+# solver at the small build, with its register-file macros
+PNR_TOP_chol := ust_chol
+PNR_LIST_chol := rtl/ust_small.f
+PNR_UTILIZATION_chol := 40
+PNR_TEST_chol := dv/unit/chol test_chol test_round_sweep
+PNR_CONTROL_chol := chol_ready chol_done chol_mem_req chol_d_req
+
+# the whole small build, synthesized and run at gate level but not laid out; the test takes the
+# top-level testbench from dv/top
+PNR_TOP_top := ust_top
+PNR_LIST_top := rtl/ust_small.f
+PNR_TEST_top := dv/top test_top_netlist test_smallest_job
+PNR_CONTROL_top := s_axil_awready s_axil_wready s_axil_bvalid s_axil_arready s_axil_rvalid \
+  m_axi_awvalid m_axi_wvalid m_axi_bready m_axi_arvalid m_axi_rready irq
