@@ -415,8 +415,9 @@ Pipelines
      - function
      - latency in cycles
    * - pivot unit (one a probe)
-     - pivot test and clamp, then r = rsqrt(d) and q = 1/d from ``ust_fp_recip_rsqrt``
-     - UST_RECIP_RSQRT_LAT = 7, the test inside its first stage
+     - pivot test, with r = rsqrt and q = 1/ of d and of its threshold from two
+       ``ust_fp_recip_rsqrt``, the test picking between them at the output
+     - UST_RECIP_RSQRT_LAT = 7, the test beside the first stage
    * - row unit (shared)
      - complex product of multiplier and vector on every lane (``ust_cmul`` with the extended
        exponent), then c - s p on each real part (``ust_fp_fms`` with extended s and p), where
@@ -631,7 +632,7 @@ Forward ops never read the A array after the last pivot, so the fetch has the po
 Norms, completion and results
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-||D||_F^2 and tr(B) are summed as the load delivers, ||Y||_F^2 from each scaled pivot row and
+||D||_F^2 is summed as the load delivers and tr(B) a cycle behind it, ||Y||_F^2 from each scaled pivot row and
 ||X||_F^2 from each x row. A probe finishes when every x row is written, every sum has drained
 and no write is pending. Finished probes retire one at a time through the result registers,
 and each done pulse is followed by a quiet cycle.
@@ -650,9 +651,10 @@ lowering the exponent by 14, it is +0 when the exponent is 14 or less, and it is
 when A0[k] is saturated. A pivot fails when d_k is at or below the threshold in the order of
 real values, which includes every d_k of zero or below. The threshold of the next row is formed
 a cycle ahead from A0, so that a landing row meets only the compare. For row 0, d_0 = A0[0], and
-the same test reduces to d_0 being zero, negative or saturated. A failed pivot enters the reciprocal
-square root as the threshold, the probe's pivot-fail flag is set, and elimination goes on with
-that r_k and q_k. A threshold of +0 gives r_k = q_k = saturation, which the flag already covers. ``chol_min_diag`` is the smallest B[j, j] over rows 0 to the first failing row, or
+the same test reduces to d_0 being zero, negative or saturated. The pivot unit evaluates d_k and
+its threshold side by side, each in a ``ust_fp_recip_rsqrt`` of its own, and the registered test
+picks the pair at the output. A failed pivot therefore takes r_k and q_k of the threshold, the
+probe's pivot-fail flag is set, and elimination goes on with that r_k and q_k. A threshold of +0 gives r_k = q_k = saturation, which the flag already covers. ``chol_min_diag`` is the smallest B[j, j] over rows 0 to the first failing row, or
 over all rows when none fails.
 
 Reset
@@ -668,6 +670,60 @@ job's command. The X rows of the former incumbent stay in their slot and are nev
 A start clears the probe's norm accumulators, pivot-fail flag, landing count, pending writes and
 back substitution state, whatever an earlier probe left there. The running minimum and maximum
 of the diagonal restart at the probe's row 0.
+
+Timing structure
+^^^^^^^^^^^^^^^^
+
+Three paths set the clock of the solver: the grant loop from a probe's request through the
+row unit arbiter back into the probe's scoreboards and fetch queue, the landing of a pivot row
+into the pivot unit's tables, and the picked vector, multiplier and scale into the row units'
+products. Each is kept to one cycle by the registers below, none of which moves an op, a write or
+a done pulse by a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - holds
+     - taken
+   * - ``chol_soon_target``, ``chol_fwd_wait_i``
+     - the first target, k + 1, of the step whose pivot row P_k lands next
+     - a cycle ahead of the landing, so a request looks up the scoreboard bit of each candidate
+       target before it picks one
+   * - ``chol_en_*`` (except ``chol_en_v``)
+     - the op fields
+     - every cycle, so the grant drives only ``chol_en_v``, and every use is qualified by the
+       valid bits
+   * - ``chol_out_diag_hot``, ``chol_out_load_bit``
+     - the diagonal lane of the landing row and the pick of a load's diagonal
+     - a stage ahead of the landing, so the unit output reaches the tables through an AND-OR
+       select
+   * - ``chol_en_back_byte``, ``chol_en_lane_byte``
+     - the source (fetch queue or vector) and lane of the op's multiplier
+     - with the op fields, once a byte of the multiplier
+   * - ``chol_take_*``
+     - the choice of q from the pivot unit's two evaluators or from the q registers
+     - a cycle ahead, once a bit of the scale
+   * - ``unit_pick_lane``, ``unit_pick_mult``
+     - the probe of the op entering a row unit, one-hot
+     - at the grant, once a half lane for the vector and once a lane for the multiplier
+   * - ``unit_scale_hot``, ``unit_scale_on``, ``unit_load_lane``
+     - the pick of the scale by probe and parity (one-hot), the lane's scale enable and the
+       load flag
+     - a stage ahead of the fused multiply-subtract, once a lane
+   * - ``load_diag_sel_q2``, ``chol_bd_*``
+     - the lane of B_ii in the GRAM row, and B_ii with its row
+     - the lane a cycle ahead, and B_ii a cycle after the row arrives, for tr(B), the running
+       maximum and the diagonal array
+   * - ``chol_piv_bdiag``
+     - B_kk of the row leaving the pivot unit
+     - a cycle ahead, for the running minimum, from a diagonal array that the probe's load
+       wrote long before
+
+The arbiter forms both grants as one-hot masks of the three probes, with urgency and the
+round-robin pointer decoded flat. Each lane of a row unit picks its own multiplier and
+conjugation, because the multiplier feeds the products of every lane. Fields taken in a cycle
+without a grant, and operands picked for a unit without an op, reach no write and no result.
 
 Cycle budget
 ^^^^^^^^^^^^

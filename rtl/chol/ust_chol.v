@@ -50,7 +50,6 @@ module ust_chol (
   localparam D_W = 2 * UST_CWIDE_W;
   localparam ENGINES = 3;
   localparam ENG_W = 2;
-  localparam ENG_CODES = 1 << ENG_W;
   localparam UNITS = (UST_L_MAX > 8) ? 2 : 1;
   localparam SUM_DEPTH = UST_FMS_LAT;
   localparam LOAD_GAP = UST_CMUL_LAT - UST_RD_LAT;
@@ -106,35 +105,39 @@ module ust_chol (
     end
   endfunction
 
-  // Pick a requester, urgent ones first, each class in turn from start. The
-  // request sets are widened to every code of a probe number, so each read
-  // stays in range.
-  function [ENG_W:0] pick_engine;
+  // First member of a set in turn from start, one-hot. Written flat for three
+  // probes, because the two picks of a cycle sit in the grant loop.
+  function [ENGINES-1:0] first_from;
+    input [ENGINES-1:0] set;
+    input [ENG_W-1:0] start;
+    begin
+      case (start)
+        2'd0: first_from = set[0] ? 3'b001 : (set[1] ? 3'b010 : (set[2] ? 3'b100 : 3'b000));
+        2'd1: first_from = set[1] ? 3'b010 : (set[2] ? 3'b100 : (set[0] ? 3'b001 : 3'b000));
+        2'd2: first_from = set[2] ? 3'b100 : (set[0] ? 3'b001 : (set[1] ? 3'b010 : 3'b000));
+        default: first_from = set[0] ? 3'b001 : (set[1] ? 3'b010 : 3'b000);
+      endcase
+    end
+  endfunction
+
+  // urgent requesters first, each class in turn from start
+  function [ENGINES-1:0] pick_mask;
     input [ENGINES-1:0] want;
     input [ENGINES-1:0] urgent;
     input [ENG_W-1:0] start;
-    integer step;
-    reg [ENG_W-1:0] at;
-    reg [ENG_CODES-1:0] want_all;
-    reg [ENG_CODES-1:0] urgent_all;
     begin
-      pick_engine = {(ENG_W + 1) {1'b0}};
-      want_all = {{(ENG_CODES - ENGINES) {1'b0}}, want};
-      urgent_all = {{(ENG_CODES - ENGINES) {1'b0}}, urgent};
-      at = start;
-      for (step = 0; step < ENGINES; step = step + 1) begin
-        if (!pick_engine[ENG_W] && want_all[at] && urgent_all[at]) begin
-          pick_engine = {1'b1, at};
-        end
-        at = next_engine(at);
+      if ((want & urgent) != {ENGINES{1'b0}}) begin
+        pick_mask = first_from(want & urgent, start);
+      end else begin
+        pick_mask = first_from(want, start);
       end
-      at = start;
-      for (step = 0; step < ENGINES; step = step + 1) begin
-        if (!pick_engine[ENG_W] && want_all[at]) begin
-          pick_engine = {1'b1, at};
-        end
-        at = next_engine(at);
-      end
+    end
+  endfunction
+
+  function [ENG_W:0] pick_code;
+    input [ENGINES-1:0] mask;
+    begin
+      pick_code = mask[2] ? 3'b110 : (mask[1] ? 3'b101 : (mask[0] ? 3'b100 : 3'b000));
     end
   endfunction
 
@@ -338,10 +341,10 @@ module ust_chol (
   reg [ENG_W-1:0] chol_rr;
   wire [ENGINES-1:0] chol_ld_block = chol_ld_active ? chol_ld_owner : {ENGINES{1'b0}};
   wire [ENGINES-1:0] chol_op_want = chol_op_req & ~chol_ld_block;
-  wire [ENG_W:0] chol_pick0 = pick_engine(chol_op_want, chol_op_urgent, chol_rr);
+  wire [ENGINES-1:0] chol_pick0_mask = pick_mask(chol_op_want, chol_op_urgent, chol_rr);
+  wire [ENG_W:0] chol_pick0 = pick_code(chol_pick0_mask);
   wire chol_grant0 = chol_pick0[ENG_W] && !chol_ld_active;
-  wire [ENGINES-1:0] chol_grant0_mask = chol_grant0 ?
-      ({{(ENGINES - 1) {1'b0}}, 1'b1} << chol_pick0[ENG_W-1:0]) : {ENGINES{1'b0}};
+  wire [ENGINES-1:0] chol_grant0_mask = chol_ld_active ? {ENGINES{1'b0}} : chol_pick0_mask;
   // the small build has one unit and leaves the second pick unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENG_W:0] chol_pick1;
@@ -352,12 +355,11 @@ module ust_chol (
   generate
     if (UNITS > 1) begin : g_second
       // the first op of a step takes unit 0, whose output alone feeds a fresh row
-      assign chol_pick1 = pick_engine(
+      assign chol_grant1_mask = pick_mask(
           chol_op_want & ~chol_grant0_mask & ~chol_op_first, chol_op_urgent, chol_rr
       );
+      assign chol_pick1 = pick_code(chol_grant1_mask);
       assign chol_grant1 = chol_pick1[ENG_W];
-      assign chol_grant1_mask = chol_grant1 ?
-          ({{(ENGINES - 1) {1'b0}}, 1'b1} << chol_pick1[ENG_W-1:0]) : {ENGINES{1'b0}};
     end else begin : g_single
       assign chol_pick1 = {(ENG_W + 1) {1'b0}};
       assign chol_grant1 = 1'b0;
@@ -398,6 +400,11 @@ module ust_chol (
   // row operation units
   wire [1:0] chol_unit_grant = {chol_grant1, chol_grant0};
   wire [2*ENG_W-1:0] chol_unit_pick = {chol_pick1[ENG_W-1:0], chol_pick0[ENG_W-1:0]};
+  // the same picks one-hot, probe 0 when none
+  wire [2*ENGINES-1:0] chol_unit_hot = {
+    (chol_grant1_mask == {ENGINES{1'b0}}) ? 3'b001 : chol_grant1_mask,
+    (chol_pick0_mask == {ENGINES{1'b0}}) ? 3'b001 : chol_pick0_mask
+  };
   wire [UNITS*A_W-1:0] chol_unit_sum;
 
   ust_chol_units u_units (
@@ -405,6 +412,7 @@ module ust_chol (
       .rst_n          (rst_n),
       .chol_unit_grant(chol_unit_grant),
       .chol_unit_pick (chol_unit_pick),
+      .chol_unit_hot  (chol_unit_hot),
       .chol_op_vec    (chol_op_vec),
       .chol_op_mult   (chol_op_mult),
       .chol_op_conj   (chol_op_conj),

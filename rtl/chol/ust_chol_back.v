@@ -126,11 +126,16 @@ module ust_chol_back (
   wire chol_bk_switch = !chol_bk_on && (chol_bk_next || chol_next_soon);
   assign chol_bk_fresh = chol_bk_switch && chol_next_soon;
   assign chol_bk_eff_s = chol_bk_switch ? chol_bk_s - 1'b1 : chol_bk_s;
-  assign chol_bk_eff_i = chol_bk_switch ? chol_bk_s - IDX_TWO : chol_bk_i;
+  wire [IDX_W-1:0] chol_bk_first_i = chol_bk_s - IDX_TWO;
+  assign chol_bk_eff_i = chol_bk_switch ? chol_bk_first_i : chol_bk_i;
   wire chol_bk_eff_on = chol_bk_switch ? (chol_bk_s != IDX_ONE) : chol_bk_on;
   assign chol_bk_eff_sel = chol_bk_eff_s[0];
-  assign chol_bk_want = chol_bk_eff_on && chol_bk_ready && !chol_fwd_eff_on &&
-      !chol_x_hard[chol_bk_eff_i[ROW_ADDR_W-1:0]] && !chol_x_wait[chol_bk_eff_i[ROW_ADDR_W-1:0]];
+  // each candidate target looks up its scoreboard bit before the pick
+  wire [UST_L_MAX-1:0] chol_x_block = chol_x_hard | chol_x_wait;
+  wire chol_bk_cont_ok = chol_bk_on && !chol_x_block[chol_bk_i[ROW_ADDR_W-1:0]];
+  wire chol_bk_switch_ok = (chol_bk_s != IDX_ONE) && !chol_x_block[chol_bk_first_i[ROW_ADDR_W-1:0]];
+  assign chol_bk_want = (chol_bk_switch ? chol_bk_switch_ok : chol_bk_cont_ok) && chol_bk_ready &&
+      !chol_fwd_eff_on;
   assign chol_bk_issue = chol_bk_want && eng_op_grant;
 
   assign chol_pf_pop = chol_bk_issue;

@@ -67,6 +67,10 @@ module ust_chol_board (
       reg board_row_hard;
       reg [WAIT_W-1:0] board_row_count;
       reg [FLY_W-1:0] board_row_fly;
+      // the late issue only picks between two counts made ahead
+      wire [FLY_W-1:0] board_row_fly_kept = board_row_fly -
+          {{(FLY_W - 1) {1'b0}}, board_row_land};
+      wire [FLY_W-1:0] board_row_fly_more = board_row_fly_kept + 1'b1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -75,8 +79,7 @@ module ust_chol_board (
           board_row_fly   <= {FLY_W{1'b0}};
         end else begin
           board_row_hard <= board_row_hold || (board_row_hard && !board_row_free);
-          board_row_fly <= board_row_fly + {{(FLY_W - 1) {1'b0}}, board_row_rmw} -
-              {{(FLY_W - 1) {1'b0}}, board_row_land};
+          board_row_fly <= board_row_rmw ? board_row_fly_more : board_row_fly_kept;
           if (board_row_rmw) begin
             board_row_count <= RMW_GAP;
           end else if (board_row_count != {WAIT_W{1'b0}}) begin

@@ -179,6 +179,25 @@ module ust_chol_engine (
 
   assign eng_a_busy = chol_a_busy;
 
+  // The diagonal of B goes on a cycle after its row arrives, so that the load's
+  // lane select stays apart from the trace adder and the running maximum.
+  reg chol_bd_valid;
+  reg [IDX_W-1:0] chol_bd_row;
+  reg [UST_WIDE_W-1:0] chol_bd_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_bd_valid <= 1'b0;
+    end else begin
+      chol_bd_valid <= chol_ld_arrive;
+    end
+  end
+
+  always @(posedge clk) begin
+    chol_bd_row   <= eng_ld_arrive_row;
+    chol_bd_value <= chol_ld_bdiag;
+  end
+
   // between the issue, pivot and back substitution pipelines, some read only by the checker
   wire [A_W-1:0] chol_a_rd_data = eng_a_rd_data;
   wire [X_W-1:0] chol_x_rd_data = eng_x_rd_data;
@@ -382,9 +401,9 @@ module ust_chol_engine (
       .rst_n(rst_n),
       .chol_start(chol_start),
       .chol_l(chol_l),
-      .chol_ld_arrive(chol_ld_arrive),
-      .chol_ld_arrive_row(eng_ld_arrive_row),
-      .chol_ld_bdiag(chol_ld_bdiag),
+      .chol_ld_arrive(chol_bd_valid),
+      .chol_ld_arrive_row(chol_bd_row),
+      .chol_ld_bdiag(chol_bd_value),
       .chol_out_v(chol_out_v),
       .chol_out_kind(chol_out_kind),
       .chol_out_row(chol_out_row),
@@ -492,8 +511,8 @@ module ust_chol_engine (
       .norm_rows       (chol_l),
       .norm_d_valid    (chol_ld_arrive),
       .norm_d_data     (eng_d_data),
-      .norm_trace_valid(chol_ld_arrive),
-      .norm_trace_in   (chol_ld_bdiag),
+      .norm_trace_valid(chol_bd_valid),
+      .norm_trace_in   (chol_bd_value),
       .norm_y_start    (chol_sc_out_piv),
       .norm_y_count    (chol_sc_out_row + 1'b1),
       .norm_y_row      (chol_pivot_row[X_W-1:0]),

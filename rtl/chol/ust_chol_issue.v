@@ -107,6 +107,7 @@ module ust_chol_issue (
   localparam SUM_DEPTH = UST_FMS_LAT;
   localparam UNITS = (UST_L_MAX > 8) ? 2 : 1;
   localparam UNIT_W = 1;
+  localparam [IDX_W-1:0] IDX_ONE = 1;
 
   input clk;
   input rst_n;
@@ -195,20 +196,45 @@ module ust_chol_issue (
 
   integer stage;
 
-  // lane of a packed row, zero past its end
-  function [UST_CWIDE_W-1:0] lane_of;
+  // one byte of a lane of a packed row, zero past its end
+  function [7:0] lane_byte_of;
     input [A_W-1:0] data;
     input [IDX_W-1:0] index;
+    input integer byte_index;
     integer n;
     begin
-      lane_of = {UST_CWIDE_W{1'b0}};
+      lane_byte_of = 8'd0;
       for (n = 0; n < LANES; n = n + 1) begin
         if (index == n[IDX_W-1:0]) begin
-          lane_of = data[n*UST_CWIDE_W+:UST_CWIDE_W];
+          lane_byte_of = data[n*UST_CWIDE_W+byte_index*8+:8];
         end
       end
     end
   endfunction
+
+  // one-hot lane of an index, none past the row
+  function [LANES-1:0] lane_hot;
+    input [IDX_W-1:0] index;
+    integer n;
+    begin
+      for (n = 0; n < LANES; n = n + 1) begin
+        lane_hot[n] = (index == n[IDX_W-1:0]);
+      end
+    end
+  endfunction
+
+  function [UST_CWIDE_W-1:0] lane_pick;
+    input [A_W-1:0] data;
+    input [LANES-1:0] hot;
+    integer n;
+    begin
+      lane_pick = {UST_CWIDE_W{1'b0}};
+      for (n = 0; n < LANES; n = n + 1) begin
+        lane_pick = lane_pick | ({UST_CWIDE_W{hot[n]}} & data[n*UST_CWIDE_W+:UST_CWIDE_W]);
+      end
+    end
+  endfunction
+
   // lanes at or below a row index, the Y part of a pivot row
   function [LANES-1:0] lanes_upto;
     input [IDX_W-1:0] last;
@@ -240,34 +266,31 @@ module ust_chol_issue (
   reg [IDX_W-1:0] chol_en_row;
   reg chol_en_first;
   reg [UNIT_W-1:0] chol_en_unit;
-  reg [IDX_W-1:0] chol_en_lane;
   reg [IDX_W-1:0] chol_en_k;
   reg [LANES-1:0] chol_en_keep;
   reg chol_en_par;
   reg [UST_CWIDE_W-1:0] chol_en_bmult;
 
+  // The fields are taken every cycle, whether or not the op is granted, so the
+  // late grant drives only the valid bit. Every use of a field is qualified by
+  // that bit or by the valid bits behind it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chol_en_v <= 1'b0;
       chol_en_kind <= KIND_LOAD;
     end else begin
       chol_en_v <= chol_op_issue;
-      if (chol_op_issue) begin
-        chol_en_kind <= chol_op_kind;
-      end
+      chol_en_kind <= chol_op_kind;
     end
   end
 
   always @(posedge clk) begin
-    if (chol_op_issue) begin
-      chol_en_row   <= chol_op_row;
-      chol_en_first <= chol_op_first;
-      chol_en_unit  <= eng_op_unit;
-      chol_en_lane  <= chol_op_lane;
-      chol_en_k     <= chol_fwd_eff_k;
-      chol_en_keep  <= chol_op_keep;
-      chol_en_par   <= chol_op_par;
-    end
+    chol_en_row   <= chol_op_row;
+    chol_en_first <= chol_op_first;
+    chol_en_unit  <= eng_op_unit;
+    chol_en_k     <= chol_fwd_eff_k;
+    chol_en_keep  <= chol_op_keep;
+    chol_en_par   <= chol_op_par;
   end
 
   // The queue head only moves on an issue, so the back multiplier is taken while the op is
@@ -289,10 +312,8 @@ module ust_chol_issue (
   genvar vlane;
 
   always @(posedge clk) begin
-    if (chol_op_issue) begin
-      chol_en_fresh_lane <= {LANES{chol_op_fresh}};
-      chol_en_vsel_lane  <= {LANES{chol_op_vsel}};
-    end
+    chol_en_fresh_lane <= {LANES{chol_op_fresh}};
+    chol_en_vsel_lane  <= {LANES{chol_op_vsel}};
   end
 
   generate
@@ -303,10 +324,37 @@ module ust_chol_issue (
     end
   endgenerate
   wire chol_en_back = (chol_en_kind == KIND_BACK);
+  // The multiplier's source and lane are kept once a byte, for the same
+  // reason. A copy a bit would load the request logic with the whole multiplier.
+  (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_back_byte;
+  (* keep *) reg [IDX_W-1:0] chol_en_lane_byte[0:UST_CWIDE_W/8-1];
+  genvar mult_byte;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_en_back_byte <= {(UST_CWIDE_W / 8) {1'b0}};
+    end else begin
+      chol_en_back_byte <= {(UST_CWIDE_W / 8) {chol_op_kind == KIND_BACK}};
+    end
+  end
+
+  generate
+    for (mult_byte = 0; mult_byte < UST_CWIDE_W / 8; mult_byte = mult_byte + 1) begin : g_mult
+      wire [7:0] chol_en_fwd_byte = lane_byte_of(
+          chol_en_vec, chol_en_lane_byte[mult_byte], mult_byte
+      );
+
+      always @(posedge clk) begin
+        chol_en_lane_byte[mult_byte] <= chol_op_lane;
+      end
+
+      assign eng_op_mult[mult_byte*8+:8] = chol_en_back_byte[mult_byte] ?
+          chol_en_bmult[mult_byte*8+:8] : chol_en_fwd_byte;
+    end
+  endgenerate
 
   assign eng_op_conj = !chol_en_back;
-  assign eng_op_vec = chol_en_vec;
-  assign eng_op_mult = chol_en_back ? chol_en_bmult : lane_of(chol_en_vec, chol_en_lane);
+  assign eng_op_vec  = chol_en_vec;
   assign eng_op_keep = chol_en_keep;
   assign eng_op_par = chol_en_par;
   assign chol_enter_fwd = chol_en_v && !chol_en_back;
@@ -368,6 +416,21 @@ module ust_chol_issue (
   reg [KIND_W-1:0] chol_sm_kind[1:SUM_DEPTH];
   reg [IDX_W-1:0] chol_sm_row[1:SUM_DEPTH];
   reg [SUM_DEPTH:1] chol_sm_first;
+  // The diagonal lane of the landing row is decoded a stage ahead, so that the
+  // pivot test meets the unit output behind an AND-OR select alone.
+  // The pick of a load's diagonal is kept once a bit for the same reason.
+  reg [LANES-1:0] chol_out_diag_hot;
+  (* keep *) reg [UST_WIDE_W-1:0] chol_out_load_bit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_out_diag_hot <= lane_hot(IDX_ONE);
+      chol_out_load_bit <= {UST_WIDE_W{1'b1}};
+    end else begin
+      chol_out_diag_hot <= lane_hot(chol_sm_row[SUM_DEPTH-1] + 1'b1);
+      chol_out_load_bit <= {UST_WIDE_W{chol_sm_kind[SUM_DEPTH-1] == KIND_LOAD}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,7 +481,6 @@ module ust_chol_issue (
   assign chol_out_next = chol_out_v && chol_out_first && (chol_out_kind == KIND_BACK);
   wire chol_out_a_wr = chol_out_v && !chol_out_first && (chol_out_kind != KIND_BACK);
   wire chol_out_x_wr = chol_out_v && !chol_out_first && (chol_out_kind == KIND_BACK);
-  wire [IDX_W-1:0] chol_out_diag_lane = chol_out_row + 1'b1;
   // landings one cycle ahead, for grants that meet them
   assign chol_land_soon = chol_sm_v[SUM_DEPTH-1] && chol_sm_first[SUM_DEPTH-1] &&
       (chol_sm_kind[SUM_DEPTH-1] != KIND_BACK);
@@ -428,16 +490,16 @@ module ust_chol_issue (
 
   // a diagonal is real, its imaginary part goes unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UST_CWIDE_W-1:0] chol_out_diag_c = lane_of(chol_sum, chol_out_diag_lane);
+  wire [UST_CWIDE_W-1:0] chol_out_diag_c = lane_pick(chol_sum, chol_out_diag_hot);
   /* verilator lint_on UNUSEDSIGNAL */
   assign chol_out_diag = chol_out_diag_c[UST_WIDE_W-1:0];
 
   // the pivot takes a load's diagonal from its adder and a first op's from unit 0 directly
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UST_CWIDE_W-1:0] chol_raw_diag_c = lane_of(chol_sum_raw, chol_out_diag_lane);
+  wire [UST_CWIDE_W-1:0] chol_raw_diag_c = lane_pick(chol_sum_raw, chol_out_diag_hot);
   /* verilator lint_on UNUSEDSIGNAL */
-  assign chol_land_diag = (chol_out_kind == KIND_LOAD) ? eng_ld_diag :
-      chol_raw_diag_c[UST_WIDE_W-1:0];
+  assign chol_land_diag = (chol_out_load_bit & eng_ld_diag) |
+      (~chol_out_load_bit & chol_raw_diag_c[UST_WIDE_W-1:0]);
 
   // Forward elimination issue. Step k starts once its pivot row has landed and
   // every op of step k-1 has been granted. Its first op may be granted in the
@@ -447,16 +509,35 @@ module ust_chol_issue (
   reg [IDX_W-1:0] chol_fwd_i;
   reg chol_fwd_wait;
   reg [IDX_W-1:0] chol_fwd_wait_k;
+  // Targets of a new step are formed a cycle ahead, out of the request path.
+  reg [IDX_W-1:0] chol_soon_target;
+  reg [IDX_W-1:0] chol_fwd_wait_i;
   wire chol_fwd_new = !chol_fwd_on && (chol_land_soon || chol_fwd_wait);
   wire [IDX_W-1:0] chol_fwd_new_k = chol_fwd_wait ? chol_fwd_wait_k : chol_soon_row;
+  wire [IDX_W-1:0] chol_fwd_new_i = chol_fwd_wait ? chol_fwd_wait_i : chol_soon_target;
   wire chol_fwd_fresh = chol_fwd_new && !chol_fwd_wait;
-  assign chol_fwd_eff_on = chol_fwd_new ? (chol_fwd_new_k + 1'b1 != chol_l) : chol_fwd_on;
+  assign chol_fwd_eff_on = chol_fwd_new ? (chol_fwd_new_i != chol_l) : chol_fwd_on;
   assign chol_fwd_eff_k  = chol_fwd_new ? chol_fwd_new_k : chol_fwd_k;
-  assign chol_fwd_eff_i  = chol_fwd_new ? chol_fwd_new_k + 1'b1 : chol_fwd_i;
-  wire chol_fwd_want = chol_fwd_eff_on && !chol_a_hard[chol_fwd_eff_i[ROW_ADDR_W-1:0]] &&
-      !chol_a_wait[chol_fwd_eff_i[ROW_ADDR_W-1:0]];
+  assign chol_fwd_eff_i  = chol_fwd_new ? chol_fwd_new_i : chol_fwd_i;
+  // each candidate target looks up its scoreboard bit before the pick
+  wire [UST_L_MAX-1:0] chol_a_block = chol_a_hard | chol_a_wait;
+  wire chol_fwd_cont_ok = chol_fwd_on && !chol_a_block[chol_fwd_i[ROW_ADDR_W-1:0]];
+  wire chol_fwd_wait_ok = (chol_fwd_wait_i != chol_l) &&
+      !chol_a_block[chol_fwd_wait_i[ROW_ADDR_W-1:0]];
+  wire chol_fwd_soon_ok = (chol_soon_target != chol_l) &&
+      !chol_a_block[chol_soon_target[ROW_ADDR_W-1:0]];
+  wire chol_fwd_want = chol_fwd_new ? (chol_fwd_wait ? chol_fwd_wait_ok : chol_fwd_soon_ok) :
+      chol_fwd_cont_ok;
   assign chol_fwd_issue = chol_fwd_want && eng_op_grant;
-  wire chol_fwd_first = (chol_fwd_eff_i == chol_fwd_eff_k + 1'b1);
+  wire chol_fwd_first = chol_fwd_new || (chol_fwd_i == chol_fwd_k + 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_soon_target <= IDX_ONE;
+    end else begin
+      chol_soon_target <= chol_sm_row[SUM_DEPTH-2] + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,6 +546,7 @@ module ust_chol_issue (
       chol_fwd_i <= {IDX_W{1'b0}};
       chol_fwd_wait <= 1'b0;
       chol_fwd_wait_k <= {IDX_W{1'b0}};
+      chol_fwd_wait_i <= IDX_ONE;
     end else if (chol_start) begin
       chol_fwd_on   <= 1'b0;
       chol_fwd_wait <= 1'b0;
@@ -474,6 +556,7 @@ module ust_chol_issue (
       end else if (chol_land_soon) begin
         chol_fwd_wait   <= 1'b1;
         chol_fwd_wait_k <= chol_soon_row;
+        chol_fwd_wait_i <= chol_soon_target;
       end
       chol_fwd_k <= chol_fwd_eff_k;
       if (chol_fwd_issue) begin

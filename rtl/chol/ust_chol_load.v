@@ -218,7 +218,26 @@ module ust_chol_load (
     end
   end
 
-  // diagonal of B
-  assign load_bdiag = mem_chol_mem_rdata[load_row_q2[ROW_ADDR_W-1:0]*UST_CWIDE_W+:UST_WIDE_W];
+  // Diagonal of B. Its lane is decoded a cycle ahead, so that the read data
+  // meets only an AND-OR select on its way to the trace adder.
+  reg [UST_L_MAX-1:0] load_diag_sel_q2;
+  reg [UST_WIDE_W-1:0] load_diag_pick;
+  integer diag_lane;
+
+  always @(posedge clk) begin
+    for (diag_lane = 0; diag_lane < UST_L_MAX; diag_lane = diag_lane + 1) begin
+      load_diag_sel_q2[diag_lane] <= (load_row_q1[ROW_ADDR_W-1:0] == diag_lane[ROW_ADDR_W-1:0]);
+    end
+  end
+
+  always @(*) begin
+    load_diag_pick = {UST_WIDE_W{1'b0}};
+    for (diag_lane = 0; diag_lane < UST_L_MAX; diag_lane = diag_lane + 1) begin
+      load_diag_pick = load_diag_pick | ({UST_WIDE_W{load_diag_sel_q2[diag_lane]}} &
+          mem_chol_mem_rdata[diag_lane*UST_CWIDE_W+:UST_WIDE_W]);
+    end
+  end
+
+  assign load_bdiag = load_diag_pick;
 
 endmodule

@@ -8,9 +8,14 @@ module ust_chol_pivot (
     piv_thr,
     piv_valid,
     piv_out_row,
+    piv_soon_row,
+    piv_soon_valid,
+    piv_soon_fail,
     piv_fail,
     piv_r,
-    piv_q
+    piv_q,
+    piv_diag_q,
+    piv_clamp_q
 );
 
   // the shared constants are mostly unused here
@@ -36,9 +41,14 @@ module ust_chol_pivot (
   input [UST_WIDE_W-1:0] piv_thr;
   output piv_valid;
   output [IDX_W-1:0] piv_out_row;
+  output [IDX_W-1:0] piv_soon_row;
+  output piv_soon_valid;
+  output piv_soon_fail;
   output piv_fail;
   output [UST_WIDE_W-1:0] piv_r;
   output [UST_XWIDE_W-1:0] piv_q;
+  output [UST_XWIDE_W-1:0] piv_diag_q;
+  output [UST_XWIDE_W-1:0] piv_clamp_q;
 
   integer stage;
 
@@ -72,17 +82,31 @@ module ust_chol_pivot (
     end
   end
 
-  // the test shares the first stage with the tables, and a failed pivot goes on clamped
+  // The test shares the first stage with the tables, and a failed pivot goes
+  // on clamped. The landing diagonal and its threshold each have an evaluator
+  // of their own and the registered test picks between them at the output, so
+  // the compare never sits in front of the tables.
   wire piv_first_below = piv_diag[SIGN_BIT] || (piv_diag_exp == EXP_ZERO) ||
       (piv_diag_exp == EXP_SAT);
   wire piv_below = piv_first ? piv_first_below : (order_key(piv_diag) <= order_key(piv_thr));
-  wire [UST_WIDE_W-1:0] piv_value = !piv_below ? piv_diag : (piv_first ? piv_own_thr : piv_thr);
+  wire [UST_WIDE_W-1:0] piv_clamp = piv_first ? piv_own_thr : piv_thr;
+  wire [UST_WIDE_W-1:0] piv_diag_r;
+  wire [UST_XWIDE_W-1:0] piv_diag_q;
+  wire [UST_WIDE_W-1:0] piv_clamp_r;
+  wire [UST_XWIDE_W-1:0] piv_clamp_q;
 
   ust_fp_recip_rsqrt u_recip_rsqrt (
       .clk(clk),
-      .a  (piv_value),
-      .r  (piv_r),
-      .q  (piv_q)
+      .a  (piv_diag),
+      .r  (piv_diag_r),
+      .q  (piv_diag_q)
+  );
+
+  ust_fp_recip_rsqrt u_clamp_rsqrt (
+      .clk(clk),
+      .a  (piv_clamp),
+      .r  (piv_clamp_r),
+      .q  (piv_clamp_q)
   );
 
   // tags alongside
@@ -107,8 +131,14 @@ module ust_chol_pivot (
     end
   end
 
+  assign piv_r = piv_fail_pipe[LAT-1] ? piv_clamp_r : piv_diag_r;
+  assign piv_q = piv_fail_pipe[LAT-1] ? piv_clamp_q : piv_diag_q;
+
   assign piv_valid   = piv_valid_pipe[LAT-1];
   assign piv_fail    = piv_fail_pipe[LAT-1];
   assign piv_out_row = piv_row_pipe[LAT-1];
+  assign piv_soon_row = piv_row_pipe[LAT-2];
+  assign piv_soon_valid = piv_valid_pipe[LAT-2];
+  assign piv_soon_fail = piv_fail_pipe[LAT-2];
 
 endmodule

@@ -192,7 +192,21 @@ module ust_chol_pivots (
     end
   end
 
-  wire [UST_WIDE_W-1:0] chol_piv_bdiag = chol_bdiags[chol_piv_r_row[ROW_ADDR_W-1:0]];
+  // The diagonal of the row leaving the pivot unit is read a cycle ahead. Its
+  // load write lands far earlier, and the next load waits for a new start.
+  // rows fit the address width, the top bit of an index goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W-1:0] chol_piv_soon_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire chol_piv_soon_valid;
+  wire chol_piv_soon_fail;
+  wire [UST_XWIDE_W-1:0] chol_piv_diag_q;
+  wire [UST_XWIDE_W-1:0] chol_piv_clamp_q;
+  reg [UST_WIDE_W-1:0] chol_piv_bdiag;
+
+  always @(posedge clk) begin
+    chol_piv_bdiag <= chol_bdiags[chol_piv_soon_row[ROW_ADDR_W-1:0]];
+  end
 
   wire [ROW_ADDR_W-1:0] chol_out_addr = chol_out_row[ROW_ADDR_W-1:0];
 
@@ -249,9 +263,14 @@ module ust_chol_pivots (
       .piv_thr    (chol_next_thr),
       .piv_valid  (chol_piv_r_valid),
       .piv_out_row(chol_piv_r_row),
+      .piv_soon_row(chol_piv_soon_row),
+      .piv_soon_valid(chol_piv_soon_valid),
+      .piv_soon_fail(chol_piv_soon_fail),
       .piv_fail   (chol_piv_r_fail),
       .piv_r      (chol_piv_r),
-      .piv_q      (chol_piv_q)
+      .piv_q      (chol_piv_q),
+      .piv_diag_q (chol_piv_diag_q),
+      .piv_clamp_q(chol_piv_clamp_q)
   );
 
   // 1/u_kk of every pivot, kept for back substitution
@@ -312,10 +331,42 @@ module ust_chol_pivots (
     end
   end
 
-  // an op meeting its q in the cycle the pivot unit gives it takes it from there
+  // An op meeting its q in the cycle the pivot unit gives it takes it from
+  // there. The pick among the two evaluators and the q register is decided a
+  // cycle ahead and kept once a bit, because the scale goes straight into the
+  // row units' products.
+  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_diag0;
+  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_clamp0;
+  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_reg0;
+  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_diag1;
+  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_clamp1;
+  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_reg1;
+  wire chol_soon0 = chol_piv_soon_valid && !chol_piv_soon_row[0];
+  wire chol_soon1 = chol_piv_soon_valid && chol_piv_soon_row[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_take_diag0  <= {UST_XWIDE_W{1'b0}};
+      chol_take_clamp0 <= {UST_XWIDE_W{1'b0}};
+      chol_take_reg0   <= {UST_XWIDE_W{1'b1}};
+      chol_take_diag1  <= {UST_XWIDE_W{1'b0}};
+      chol_take_clamp1 <= {UST_XWIDE_W{1'b0}};
+      chol_take_reg1   <= {UST_XWIDE_W{1'b1}};
+    end else begin
+      chol_take_diag0  <= {UST_XWIDE_W{chol_soon0 && !chol_piv_soon_fail}};
+      chol_take_clamp0 <= {UST_XWIDE_W{chol_soon0 && chol_piv_soon_fail}};
+      chol_take_reg0   <= {UST_XWIDE_W{!chol_soon0}};
+      chol_take_diag1  <= {UST_XWIDE_W{chol_soon1 && !chol_piv_soon_fail}};
+      chol_take_clamp1 <= {UST_XWIDE_W{chol_soon1 && chol_piv_soon_fail}};
+      chol_take_reg1   <= {UST_XWIDE_W{!chol_soon1}};
+    end
+  end
+
   assign chol_scale = {
-    (chol_piv_r_valid && chol_piv_r_row[0]) ? chol_piv_q : chol_scale1,
-    (chol_piv_r_valid && !chol_piv_r_row[0]) ? chol_piv_q : chol_scale0
+    (chol_take_diag1 & chol_piv_diag_q) | (chol_take_clamp1 & chol_piv_clamp_q) |
+        (chol_take_reg1 & chol_scale1),
+    (chol_take_diag0 & chol_piv_diag_q) | (chol_take_clamp0 & chol_piv_clamp_q) |
+        (chol_take_reg0 & chol_scale0)
   };
 
   // row scaler, pivot rows forward and X rows backward

@@ -3,6 +3,7 @@ module ust_chol_units (
     rst_n,
     chol_unit_grant,
     chol_unit_pick,
+    chol_unit_hot,
     chol_op_vec,
     chol_op_mult,
     chol_op_conj,
@@ -33,6 +34,7 @@ module ust_chol_units (
   /* verilator lint_off UNUSEDSIGNAL */
   input [1:0] chol_unit_grant;
   input [2*ENG_W-1:0] chol_unit_pick;
+  input [2*ENGINES-1:0] chol_unit_hot;
   /* verilator lint_on UNUSEDSIGNAL */
   input [ENGINES*A_W-1:0] chol_op_vec;
   input [ENGINES*UST_CWIDE_W-1:0] chol_op_mult;
@@ -61,20 +63,6 @@ module ust_chol_units (
     end
   endfunction
 
-  function [UST_CWIDE_W-1:0] pick_elem;
-    input [ENGINES*A_W-1:0] rows;
-    input integer lane;
-    input [ENG_W-1:0] which;
-    begin
-      case (which)
-        2'd0: pick_elem = rows[0*A_W+lane*UST_CWIDE_W+:UST_CWIDE_W];
-        2'd1: pick_elem = rows[1*A_W+lane*UST_CWIDE_W+:UST_CWIDE_W];
-        2'd2: pick_elem = rows[2*A_W+lane*UST_CWIDE_W+:UST_CWIDE_W];
-        default: pick_elem = {UST_CWIDE_W{1'b0}};
-      endcase
-    end
-  endfunction
-
   function [LANES-1:0] pick_keep;
     input [ENGINES*LANES-1:0] keeps;
     input [ENG_W-1:0] which;
@@ -88,16 +76,44 @@ module ust_chol_units (
     end
   endfunction
 
-  function [2*UST_XWIDE_W-1:0] pick_scales;
-    input [ENGINES*2*UST_XWIDE_W-1:0] scales;
-    input [ENG_W-1:0] which;
+  function [UST_CWIDE_W-1:0] pick_mult;
+    input [ENGINES*UST_CWIDE_W-1:0] mults;
+    input [ENGINES-1:0] hot;
+    integer n;
     begin
-      case (which)
-        2'd0: pick_scales = scales[0*2*UST_XWIDE_W+:2*UST_XWIDE_W];
-        2'd1: pick_scales = scales[1*2*UST_XWIDE_W+:2*UST_XWIDE_W];
-        2'd2: pick_scales = scales[2*2*UST_XWIDE_W+:2*UST_XWIDE_W];
-        default: pick_scales = {(2 * UST_XWIDE_W) {1'b0}};
-      endcase
+      pick_mult = {UST_CWIDE_W{1'b0}};
+      for (n = 0; n < ENGINES; n = n + 1) begin
+        pick_mult = pick_mult | ({UST_CWIDE_W{hot[n]}} & mults[n*UST_CWIDE_W+:UST_CWIDE_W]);
+      end
+    end
+  endfunction
+
+  function [UST_WIDE_W-1:0] pick_half;
+    input [ENGINES*A_W-1:0] rows;
+    input integer lane;
+    input integer half;
+    input [ENGINES-1:0] hot;
+    integer n;
+    begin
+      pick_half = {UST_WIDE_W{1'b0}};
+      for (n = 0; n < ENGINES; n = n + 1) begin
+        pick_half = pick_half | ({UST_WIDE_W{hot[n]}} &
+            rows[n*A_W+lane*UST_CWIDE_W+half*UST_WIDE_W+:UST_WIDE_W]);
+      end
+    end
+  endfunction
+
+  // scale of a probe and parity, by a one-hot pick of the six
+  function [UST_XWIDE_W-1:0] pick_scale_hot;
+    input [ENGINES*2*UST_XWIDE_W-1:0] scales;
+    input [2*ENGINES-1:0] hot;
+    integer n;
+    begin
+      pick_scale_hot = {UST_XWIDE_W{1'b0}};
+      for (n = 0; n < 2 * ENGINES; n = n + 1) begin
+        pick_scale_hot = pick_scale_hot |
+            ({UST_XWIDE_W{hot[n]}} & scales[n*UST_XWIDE_W+:UST_XWIDE_W]);
+      end
     end
   endfunction
 
@@ -121,57 +137,49 @@ module ust_chol_units (
     for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_unit
       reg unit_grant_r;
       reg [ENG_W-1:0] unit_pick;
-      // only unit 0 reads its last valid bit, to let a load into the fused stage
+      // the last valid bit is only read a stage ahead, by unit 0's load flags
       /* verilator lint_off UNUSEDSIGNAL */
       reg [OP_DEPTH:1] unit_cm_v;
       /* verilator lint_on UNUSEDSIGNAL */
       reg [ENG_W-1:0] unit_cm_eng[1:OP_DEPTH];
       reg [LANES-1:0] unit_cm_keep[1:OP_DEPTH];
       reg [OP_DEPTH-1:1] unit_cm_par;
-      reg [UST_CWIDE_W-1:0] unit_mult;
-      reg unit_conj;
       wire [A_W-1:0] unit_vec;
       integer lane;
 
-      // Each lane has its own copy of the pick, so that no one register drives
-      // the whole operand select.
-      (* keep *) reg [ENG_W-1:0] unit_pick_lane[0:LANES-1];
-      (* keep *) reg [ENG_W-1:0] unit_pick_mult;
+      // Each half of a lane has its own one-hot copy of the pick, so that no
+      // one register drives the whole operand select.
+      (* keep *) reg [ENGINES-1:0] unit_pick_lane[0:2*LANES-1];
+      (* keep *) reg [ENGINES-1:0] unit_pick_mult[0:LANES-1];
 
       always @(posedge clk) begin
-        unit_pick_mult <= chol_unit_pick[unit*ENG_W+:ENG_W];
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          unit_pick_lane[lane] <= chol_unit_pick[unit*ENG_W+:ENG_W];
+          unit_pick_lane[2*lane]   <= chol_unit_hot[unit*ENGINES+:ENGINES];
+          unit_pick_lane[2*lane+1] <= chol_unit_hot[unit*ENGINES+:ENGINES];
+          unit_pick_mult[lane]     <= chol_unit_hot[unit*ENGINES+:ENGINES];
         end
       end
 
       genvar vlane;
       for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_vec
-        assign unit_vec[vlane*UST_CWIDE_W+:UST_CWIDE_W] = pick_elem(
-            chol_op_vec, vlane, unit_pick_lane[vlane]
+        assign unit_vec[vlane*UST_CWIDE_W+:UST_WIDE_W] = pick_half(
+            chol_op_vec, vlane, 0, unit_pick_lane[2*vlane]
+        );
+        assign unit_vec[vlane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W] = pick_half(
+            chol_op_vec, vlane, 1, unit_pick_lane[2*vlane+1]
         );
       end
 
-      // three probes on a two-bit pick, the spare code selects nothing
-      always @(*) begin
-        case (unit_pick_mult)
-          2'd0: begin
-            unit_mult = chol_op_mult[0*UST_CWIDE_W+:UST_CWIDE_W];
-            unit_conj = chol_op_conj[0];
-          end
-          2'd1: begin
-            unit_mult = chol_op_mult[1*UST_CWIDE_W+:UST_CWIDE_W];
-            unit_conj = chol_op_conj[1];
-          end
-          2'd2: begin
-            unit_mult = chol_op_mult[2*UST_CWIDE_W+:UST_CWIDE_W];
-            unit_conj = chol_op_conj[2];
-          end
-          default: begin
-            unit_mult = {UST_CWIDE_W{1'b0}};
-            unit_conj = 1'b0;
-          end
-        endcase
+      // The multiplier goes to every lane's products, so it is picked once a
+      // lane by a copy of the pick of its own rather than once for the unit.
+      wire [LANES*UST_CWIDE_W-1:0] unit_mult;
+      wire [LANES-1:0] unit_conj;
+
+      for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_mult
+        assign unit_mult[vlane*UST_CWIDE_W+:UST_CWIDE_W] = pick_mult(
+            chol_op_mult, unit_pick_mult[vlane]
+        );
+        assign unit_conj[vlane] = |(chol_op_conj & unit_pick_mult[vlane]);
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -200,29 +208,52 @@ module ust_chol_units (
       wire [A_W-1:0] unit_old = pick_row(chol_sum_old, unit_eng);
 
       // The scale goes to every lane's multipliers in the cycle it is picked, so each lane
-      // has its own copy of the pick, as for the vector.
-      (* keep *) reg [ENG_W-1:0] unit_scale_eng[0:LANES-1];
-      (* keep *) reg [LANES-1:0] unit_scale_par;
+      // has its own copy of the pick, as for the vector, one-hot over probe and parity.
+      (* keep *) reg [2*ENGINES-1:0] unit_scale_hot[0:LANES-1];
       wire [LANES*UST_XWIDE_W-1:0] unit_scale;
+      integer scale_pick;
 
       always @(posedge clk) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          unit_scale_eng[lane] <= unit_cm_eng[OP_DEPTH-1];
-          unit_scale_par[lane] <= unit_cm_par[OP_DEPTH-1];
+          for (scale_pick = 0; scale_pick < 2 * ENGINES; scale_pick = scale_pick + 1) begin
+            unit_scale_hot[lane][scale_pick] <=
+                (unit_cm_eng[OP_DEPTH-1] == scale_pick[ENG_W:1]) &&
+                (unit_cm_par[OP_DEPTH-1] == scale_pick[0]);
+          end
         end
       end
 
       for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_scale
-        wire [2*UST_XWIDE_W-1:0] lane_scales = pick_scales(chol_scale, unit_scale_eng[vlane]);
-        assign unit_scale[vlane*UST_XWIDE_W+:UST_XWIDE_W] = unit_scale_par[vlane] ?
-            lane_scales[2*UST_XWIDE_W-1:UST_XWIDE_W] : lane_scales[UST_XWIDE_W-1:0];
+        assign unit_scale[vlane*UST_XWIDE_W+:UST_XWIDE_W] = pick_scale_hot(
+            chol_scale, unit_scale_hot[vlane]
+        );
       end
-      wire unit_load;
+      // A load row enters unit 0's fused stage in any cycle without an op. The
+      // load flag and each lane's scale enable are kept once a lane, a stage
+      // ahead, because they steer the fused stage's products.
+      (* keep *) reg [LANES-1:0] unit_scale_on;
+      wire [LANES-1:0] unit_load;
 
       if (unit == 0) begin : g_load
-        assign unit_load = !unit_cm_v[OP_DEPTH];
+        (* keep *) reg [LANES-1:0] unit_load_lane;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            unit_load_lane <= {LANES{1'b1}};
+            unit_scale_on  <= {LANES{1'b0}};
+          end else begin
+            unit_load_lane <= {LANES{!unit_cm_v[OP_DEPTH-1]}};
+            unit_scale_on  <= unit_cm_keep[OP_DEPTH-1] & {LANES{unit_cm_v[OP_DEPTH-1]}};
+          end
+        end
+
+        assign unit_load = unit_load_lane;
       end else begin : g_plain
-        assign unit_load = 1'b0;
+        always @(posedge clk) begin
+          unit_scale_on <= unit_cm_keep[OP_DEPTH-1];
+        end
+
+        assign unit_load = {LANES{1'b0}};
       end
 
       ust_chol_rowop u_rowop (
@@ -230,7 +261,7 @@ module ust_chol_units (
           .rowop_vec     (unit_vec),
           .rowop_mult    (unit_mult),
           .rowop_conj    (unit_conj),
-          .rowop_keep    (unit_cm_keep[OP_DEPTH]),
+          .rowop_scale_on(unit_scale_on),
           .rowop_scale   (unit_scale),
           .rowop_load    (unit_load),
           .rowop_old     (unit_old),
