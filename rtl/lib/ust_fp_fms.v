@@ -29,6 +29,7 @@ module ust_fp_fms (
   localparam SUM_W = WIN_W + 1;
   localparam CHUNK_W = 13;
   localparam CHUNKS = (SUM_W + CHUNK_W - 1) / CHUNK_W;
+  localparam LESS_CHUNKS = (WIN_W + 7) / 8;
   localparam SHIFT_W = 7;
   localparam LZC_W = 7;
   localparam CALC_W = PROD_EXP_W + 4;
@@ -116,6 +117,26 @@ module ust_fp_fms (
     end
   endfunction
 
+  // The order of the two windows is compared a byte at a time, apart from the
+  // adders, so the pick of the magnitude waits on a short tree rather than on
+  // the carry out of the subtraction.
+  function window_less;
+    input [WIN_W-1:0] left;
+    input [WIN_W-1:0] right;
+    integer part;
+    reg [LESS_CHUNKS*8-1:0] left_pad;
+    reg [LESS_CHUNKS*8-1:0] right_pad;
+    begin
+      left_pad = {{(LESS_CHUNKS * 8 - WIN_W) {1'b0}}, left};
+      right_pad = {{(LESS_CHUNKS * 8 - WIN_W) {1'b0}}, right};
+      window_less = 1'b0;
+      for (part = 0; part < LESS_CHUNKS; part = part + 1) begin
+        window_less = (left_pad[part*8+:8] < right_pad[part*8+:8]) ||
+            ((left_pad[part*8+:8] == right_pad[part*8+:8]) && window_less);
+      end
+    end
+  endfunction
+
   // operand fields
   wire [PROD_EXP_W-1:0] fms_a_exp = a[PROD_SIGN_BIT-1:EXP_LSB];
   wire [PROD_EXP_W-1:0] fms_b_exp = b[PROD_SIGN_BIT-1:EXP_LSB];
@@ -189,7 +210,13 @@ module ust_fp_fms (
       {{(WIN_W - PROD_W - GUARD_W) {1'b0}}, fms_prod, {GUARD_W{1'b0}}};
 
   reg [WIN_W-1:0] fms_cwin_s2;
-  reg [WIN_W-1:0] fms_pwin_s2;
+  // The product window is stored inverted for a subtraction, so that stage 3
+  // starts its adders without waiting on the signs. A zero product is always
+  // added, which gives c either way and keeps the sign of an unknown product
+  // out of the sum.
+  wire fms_sub_s1 = !fms_prod_zero_s1 && (fms_prod_sign_s1 ^ fms_c_sign_s1);
+  reg [SUM_W-1:0] fms_pext_s2;
+  reg fms_sub_s2;
   reg signed [CALC_W-1:0] fms_ref_exp_s2;
   reg fms_prod_sign_s2;
   reg fms_c_sign_s2;
@@ -198,7 +225,8 @@ module ust_fp_fms (
 
   always @(posedge clk) begin
     fms_cwin_s2 <= {fms_c_kept[WIN_W-1:1], fms_c_kept[0] | fms_c_lost};
-    fms_pwin_s2 <= fms_prod_win;
+    fms_pext_s2 <= {fms_sub_s1, fms_prod_win ^ {WIN_W{fms_sub_s1}}};
+    fms_sub_s2 <= fms_sub_s1;
     fms_ref_exp_s2 <= fms_ref_exp_s1;
     fms_prod_sign_s2 <= fms_prod_sign_s1;
     fms_c_sign_s2 <= fms_c_sign_s1;
@@ -207,13 +235,13 @@ module ust_fp_fms (
   end
 
   // stage 3: add or subtract magnitudes
-  wire fms_sub = fms_prod_sign_s2 ^ fms_c_sign_s2;
+  // c + p, or for a subtraction c - p = c + ~p + 1 and p - c = ~(c + ~p)
+  wire fms_sub = fms_sub_s2;
   wire [SUM_W-1:0] fms_c_ext = {1'b0, fms_cwin_s2};
-  wire [SUM_W-1:0] fms_p_ext = {1'b0, fms_pwin_s2};
-  wire [SUM_W-1:0] fms_sum = select_add(fms_c_ext, fms_p_ext, 1'b0);
-  wire [SUM_W-1:0] fms_diff = select_add(fms_c_ext, ~fms_p_ext, 1'b1);
-  wire [SUM_W-1:0] fms_diff_rev = select_add(fms_p_ext, ~fms_c_ext, 1'b1);
-  wire fms_neg = fms_diff[SUM_W-1];
+  wire [SUM_W-1:0] fms_add_0 = select_add(fms_c_ext, fms_pext_s2, 1'b0);
+  wire [SUM_W-1:0] fms_add_1 = select_add(fms_c_ext, fms_pext_s2, 1'b1);
+  // c - p is negative exactly when the c window is the smaller
+  wire fms_neg = window_less(fms_cwin_s2, ~fms_pext_s2[WIN_W-1:0]);
 
   reg [SUM_W-1:0] fms_mag_s3;
   reg fms_sign_s3;
@@ -225,11 +253,11 @@ module ust_fp_fms (
 
   always @(posedge clk) begin
     if (!fms_sub) begin
-      fms_mag_s3 <= fms_sum;
+      fms_mag_s3 <= fms_add_0;
     end else if (fms_neg) begin
-      fms_mag_s3 <= fms_diff_rev;
+      fms_mag_s3 <= ~fms_add_0;
     end else begin
-      fms_mag_s3 <= fms_diff;
+      fms_mag_s3 <= fms_add_1;
     end
     fms_sign_s3 <= (fms_sub && fms_neg) ? fms_prod_sign_s2 : fms_c_sign_s2;
     fms_ref_exp_s3 <= fms_ref_exp_s2;
