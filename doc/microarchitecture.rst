@@ -691,7 +691,7 @@ a done pulse by a cycle.
      - a cycle ahead of the landing, so a request looks up the scoreboard bit of each candidate
        target before it picks one
    * - ``chol_en_*`` (except ``chol_en_v``)
-     - the op fields
+     - the op fields, with the vector select once a half lane
      - every cycle, so the grant drives only ``chol_en_v``, and every use is qualified by the
        valid bits
    * - ``chol_out_diag_hot``, ``chol_out_load_bit``
@@ -724,6 +724,9 @@ The arbiter forms both grants as one-hot masks of the three probes, with urgency
 round-robin pointer decoded flat. Each lane of a row unit picks its own multiplier and
 conjugation, because the multiplier feeds the products of every lane. Fields taken in a cycle
 without a grant, and operands picked for a unit without an op, reach no write and no result.
+Inside ``ust_fp_fms`` the product window is stored inverted for a subtraction, and the order of
+the two windows is compared apart from the adders, so the third stage adds without waiting on
+the signs or on a carry out.
 
 Cycle budget
 ^^^^^^^^^^^^

@@ -304,23 +304,27 @@ module ust_chol_issue (
   // A fresh row never comes from a load, which holds back its probes' ops, so
   // it is taken before the load's diagonal adder, off this path. First ops
   // run on unit 0 only, so a fresh row needs no unit select either.
-  // The vector select is kept once a lane, so that no one register drives it all.
+  // The vector select is kept once a half lane, so that no one register drives it all.
   wire [  A_W-1:0] chol_sum_raw;
   wire [  A_W-1:0] chol_en_vec;
-  (* keep *)reg  [LANES-1:0] chol_en_fresh_lane;
-  (* keep *)reg  [LANES-1:0] chol_en_vsel_lane;
+  (* keep *)reg  [2*LANES-1:0] chol_en_fresh_lane;
+  (* keep *)reg  [2*LANES-1:0] chol_en_vsel_lane;
   genvar vlane;
+  genvar vhalf;
 
   always @(posedge clk) begin
-    chol_en_fresh_lane <= {LANES{chol_op_fresh}};
-    chol_en_vsel_lane  <= {LANES{chol_op_vsel}};
+    chol_en_fresh_lane <= {(2 * LANES) {chol_op_fresh}};
+    chol_en_vsel_lane  <= {(2 * LANES) {chol_op_vsel}};
   end
 
   generate
     for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_en_vec
-      assign chol_en_vec[vlane*UST_CWIDE_W+:UST_CWIDE_W] = chol_en_fresh_lane[vlane] ?
-          chol_sum_raw[vlane*UST_CWIDE_W+:UST_CWIDE_W] : (chol_en_vsel_lane[vlane] ?
-          chol_vec1[vlane*UST_CWIDE_W+:UST_CWIDE_W] : chol_vec0[vlane*UST_CWIDE_W+:UST_CWIDE_W]);
+      for (vhalf = 0; vhalf < 2; vhalf = vhalf + 1) begin : g_half
+        localparam BASE = vlane * UST_CWIDE_W + vhalf * UST_WIDE_W;
+        assign chol_en_vec[BASE+:UST_WIDE_W] = chol_en_fresh_lane[2*vlane+vhalf] ?
+            chol_sum_raw[BASE+:UST_WIDE_W] : (chol_en_vsel_lane[2*vlane+vhalf] ?
+            chol_vec1[BASE+:UST_WIDE_W] : chol_vec0[BASE+:UST_WIDE_W]);
+      end
     end
   endgenerate
   wire chol_en_back = (chol_en_kind == KIND_BACK);

@@ -3,7 +3,6 @@ module ust_chol_rowop (
     rowop_vec,
     rowop_mult,
     rowop_conj,
-    rowop_scale_on,
     rowop_scale,
     rowop_load,
     rowop_old,
@@ -24,7 +23,6 @@ module ust_chol_rowop (
   input [ROW_W-1:0] rowop_vec;
   input [LANES*UST_CWIDE_W-1:0] rowop_mult;
   input [LANES-1:0] rowop_conj;
-  input [LANES-1:0] rowop_scale_on;
   input [LANES*UST_XWIDE_W-1:0] rowop_scale;
   input [LANES-1:0] rowop_load;
   input [ROW_W-1:0] rowop_old;
@@ -33,17 +31,15 @@ module ust_chol_rowop (
 
   genvar lane;
 
-  // The update is old - scale (mult vec). The scale and its enable, load and
-  // old come with the product, UST_CMUL_LAT after vec and mult. A lane left
-  // alone or a load takes a zero scale, which passes old (or the load row)
-  // unchanged.
+  // The update is old - scale (mult vec). The scale, load and old come with
+  // the product, UST_CMUL_LAT after vec and mult. A lane left alone or a load
+  // comes with a zero scale, which passes old (or the load row) unchanged.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [UST_CXWIDE_W-1:0] rowop_prod;
       wire [UST_CWIDE_W-1:0] rowop_base = rowop_load[lane] ?
           rowop_load_row[lane*UST_CWIDE_W+:UST_CWIDE_W] : rowop_old[lane*UST_CWIDE_W+:UST_CWIDE_W];
-      wire [UST_XWIDE_W-1:0] rowop_lane_scale = rowop_scale_on[lane] ?
-          rowop_scale[lane*UST_XWIDE_W+:UST_XWIDE_W] : {UST_XWIDE_W{1'b0}};
+      wire [UST_XWIDE_W-1:0] rowop_lane_scale = rowop_scale[lane*UST_XWIDE_W+:UST_XWIDE_W];
 
       ust_cmul #(
           .OUT_EXP_W(UST_XEXP_W)

@@ -208,17 +208,32 @@ module ust_chol_units (
       wire [A_W-1:0] unit_old = pick_row(chol_sum_old, unit_eng);
 
       // The scale goes to every lane's multipliers in the cycle it is picked, so each lane
-      // has its own copy of the pick, as for the vector, one-hot over probe and parity.
+      // has its own copy of the pick, as for the vector, one-hot over probe and parity. A
+      // lane left alone, and every lane under a load, has no bit set and takes a zero scale.
       (* keep *) reg [2*ENGINES-1:0] unit_scale_hot[0:LANES-1];
       wire [LANES*UST_XWIDE_W-1:0] unit_scale;
+      wire unit_scale_valid;
       integer scale_pick;
 
-      always @(posedge clk) begin
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          for (scale_pick = 0; scale_pick < 2 * ENGINES; scale_pick = scale_pick + 1) begin
-            unit_scale_hot[lane][scale_pick] <=
-                (unit_cm_eng[OP_DEPTH-1] == scale_pick[ENG_W:1]) &&
-                (unit_cm_par[OP_DEPTH-1] == scale_pick[0]);
+      if (unit == 0) begin : g_scale_valid
+        assign unit_scale_valid = unit_cm_v[OP_DEPTH-1];
+      end else begin : g_scale_any
+        assign unit_scale_valid = 1'b1;
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            unit_scale_hot[lane] <= {(2 * ENGINES) {1'b0}};
+          end
+        end else begin
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            for (scale_pick = 0; scale_pick < 2 * ENGINES; scale_pick = scale_pick + 1) begin
+              unit_scale_hot[lane][scale_pick] <= unit_scale_valid &&
+                  unit_cm_keep[OP_DEPTH-1][lane] &&
+                  (unit_cm_eng[OP_DEPTH-1] == scale_pick[ENG_W:1]) &&
+                  (unit_cm_par[OP_DEPTH-1] == scale_pick[0]);
+            end
           end
         end
       end
@@ -229,9 +244,7 @@ module ust_chol_units (
         );
       end
       // A load row enters unit 0's fused stage in any cycle without an op. The
-      // load flag and each lane's scale enable are kept once a lane, a stage
-      // ahead, because they steer the fused stage's products.
-      (* keep *) reg [LANES-1:0] unit_scale_on;
+      // load flag is kept once a lane, a stage ahead, because it steers every lane.
       wire [LANES-1:0] unit_load;
 
       if (unit == 0) begin : g_load
@@ -240,19 +253,13 @@ module ust_chol_units (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             unit_load_lane <= {LANES{1'b1}};
-            unit_scale_on  <= {LANES{1'b0}};
           end else begin
             unit_load_lane <= {LANES{!unit_cm_v[OP_DEPTH-1]}};
-            unit_scale_on  <= unit_cm_keep[OP_DEPTH-1] & {LANES{unit_cm_v[OP_DEPTH-1]}};
           end
         end
 
         assign unit_load = unit_load_lane;
       end else begin : g_plain
-        always @(posedge clk) begin
-          unit_scale_on <= unit_cm_keep[OP_DEPTH-1];
-        end
-
         assign unit_load = {LANES{1'b0}};
       end
 
@@ -261,7 +268,6 @@ module ust_chol_units (
           .rowop_vec     (unit_vec),
           .rowop_mult    (unit_mult),
           .rowop_conj    (unit_conj),
-          .rowop_scale_on(unit_scale_on),
           .rowop_scale   (unit_scale),
           .rowop_load    (unit_load),
           .rowop_old     (unit_old),
