@@ -1,1 +1,2 @@
 ust_chol_checker.sv
+ust_chol_timing_checker.sv

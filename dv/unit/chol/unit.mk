@@ -16,3 +16,11 @@ test-chol-review:
 
 test-chol-review-small:
 	$(call sim_cocotb,$(ROOT)/build/chol-review-small,tb_chol,+incdir+$(ROOT)/rtl/include +incdir+$(ROOT)/rtl/build/small $(CHOL_SOURCES),test_chol_review,$(ROOT)/dv/unit/chol:$(ROOT)/dv/model,$(call sim_random_state,ust_chol_slots,6))
+
+UNIT_TESTS += test-chol-timing test-chol-timing-small
+.PHONY: test-chol-timing test-chol-timing-small
+test-chol-timing:
+	$(call sim_cocotb,$(ROOT)/build/chol-timing,tb_chol,+incdir+$(ROOT)/rtl/include +incdir+$(ROOT)/rtl/build/large $(CHOL_SOURCES),test_chol_timing,$(ROOT)/dv/unit/chol:$(ROOT)/dv/model)
+
+test-chol-timing-small:
+	$(call sim_cocotb,$(ROOT)/build/chol-timing-small,tb_chol,+incdir+$(ROOT)/rtl/include +incdir+$(ROOT)/rtl/build/small $(CHOL_SOURCES),test_chol_timing,$(ROOT)/dv/unit/chol:$(ROOT)/dv/model)
