@@ -303,3 +303,81 @@ DMA command streams
        bits 16 to 21 clear. Visibility after the write response depends on the interconnect,
        because the master writes bufferable.
      - the full record comparison of every top-level error test
+
+Solver retiming
+---------------
+
+The retiming of the solver for 400 MHz was reviewed from its timing structure in the
+microarchitecture alone, and each case was then settled against the RTL. None needed a change of
+the RTL. The forward and back targets, the back multiplier, the load pick at the output and the
+crediting of diagonals to probes are also checked by assertions bound to every solver engine, which
+run in every solver unit test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - Lone probe at L = 16, P_4 landing at cycle 74. The first op of step 4 (target 5) is
+       granted at 73, and if ``chol_soon_target`` held 5 only from 74, the grant would either wait
+       (a 13-cycle pivot loop, about 457 cycles a probe) or look up the scoreboard bit of row 4
+       while it takes row 5. With the second op of step 13 held back by contention, row 15 would
+       then be read before its write of step 13 lands.
+     - medium
+     - None needed. ``chol_soon_target`` is loaded every cycle from the row two stages ahead of
+       the output of the fused multiply-subtract, so it holds k + 1 in the cycle before P_k lands,
+       the cycle of the grant. ``chol_fwd_wait_i`` takes that value in the same cycle for a step
+       that must wait. The loop is 12 cycles once step k - 1 has issued its L - k ops, so at
+       L = 16 the landings are 15, 14 and 13 cycles apart after P_1, P_2 and P_3 and 12 apart
+       from P_4 on.
+     - ``test-chol-timing`` ``test_landing_spacing`` (every landing and first grant, L = 16 and
+       L = 8, 445 and 233 cycles); ``test_round_late_second_op`` (second op of step 13 granted 17
+       cycles after P_13 lands, all three results against the model); ``soon_target_ready``,
+       ``new_step_takes_next_row``, ``forward_target_free``
+   * - T2
+     - The first target at the ends: k + 1 = 16 at the last pivot of L = 16, L = 1, step 0, and
+       the first target of a back step.
+     - low
+     - None needed. Row indices are five bits wide, so k + 1 = L is held and ends the step with no
+       op. Step 0 takes its target from the load's row 0 in the same way. A back step's first
+       target, row s - 1, is formed from the held step register rather than taken early.
+     - ``test-chol`` ``test_solve_sweep`` (L = 1 to L_max); ``last_pivot_has_no_target``,
+       ``back_target_free``
+   * - T3
+     - Probe A starts at c and probe B at c + 4, so B waits for a second load. A's B_15,15 is in
+       ``chol_bd_*`` when B's row 0 arrives. Crediting by the live load set would drop B_15,15
+       from A's trace and count it twice in B's.
+     - medium
+     - None needed. Each GRAM row carries its owners through the read, and ``chol_bd_*`` is kept
+       per probe from the arrival gated by those owners. The running maximum restarts on the
+       probe's own row 0.
+     - ``test-chol-timing`` ``test_trace_across_loads`` (B 1, 4, 8 and L + 2 cycles behind A,
+       trace and maximum diagonal of both probes against the model); ``diagonal_in_order``,
+       ``every_diagonal_credited``
+   * - T4
+     - A reset in the middle of a probe, with a start in the first cycle after it. A stale valid
+       bit of ``chol_bd_*`` would add a diagonal to the new probe's trace.
+     - medium
+     - None needed. The valid bits of ``chol_bd_*`` and of the load pipeline are reset, and the
+       pick registers have reset values, so no diagonal reaches the new probe.
+     - ``test-chol-timing`` ``test_start_after_reset`` (reset 2 to 120 cycles into a probe);
+       ``diagonal_not_at_start``
+   * - T5
+     - If the pivot test were held in one register loaded every cycle, the load rows landing
+       after P_0 would overwrite the test that the output pick uses 7 cycles later.
+     - medium
+     - None needed. The test result travels down the pivot unit's pipeline with its row and valid
+       bit, and the scale pick is decided from that stage.
+     - ``test-chol`` ``test_pivot_fail``, ``test_zero_row``
+   * - T6
+     - A back op whose multiplier is read after the fetch queue pops at its grant would take the
+       multiplier of the next op.
+     - medium
+     - None needed. The multiplier is taken from the queue head in every cycle the back op is
+       requested, the grant cycle included, and the queue moves at the grant's clock edge.
+     - ``back_multiplier_of_grant``; the X results of every solver unit test

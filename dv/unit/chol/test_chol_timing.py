@@ -22,7 +22,7 @@ LATE_WANTED = 5
 
 
 class Watch:
-    """Landings of pivot rows and forward grants of every engine, by cycle."""
+    """Pivot landings, forward grants, load arrivals and credited diagonals of every engine, by cycle."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -34,6 +34,8 @@ class Watch:
         self.grants = [dict() for _ in range(ENGINES)]
         self.starts = []
         self.row0_reads = []
+        self.diagonals = [[] for _ in range(ENGINES)]
+        self.arrivals = [[] for _ in range(ENGINES)]
 
     async def run(self):
         dut = self.bench.dut
@@ -48,6 +50,12 @@ class Watch:
                 if int(engine.chol_start.value):
                     self.lands[e] = {}
                     self.grants[e] = {}
+                    self.diagonals[e] = []
+                    self.arrivals[e] = []
+                if int(engine.chol_bd_valid.value):
+                    self.diagonals[e].append((cycle, int(engine.chol_bd_row.value)))
+                if int(engine.chol_ld_arrive.value):
+                    self.arrivals[e].append((cycle, int(engine.eng_ld_arrive_row.value)))
                 if int(engine.chol_out_land.value):
                     self.lands[e][int(engine.chol_out_row.value)] = cycle
                 if int(engine.chol_fwd_issue.value):
@@ -167,7 +175,7 @@ async def test_trace_across_loads(dut):
     trace = float(np.trace(gram).real) / size
     bench.x_slot = 0
     dut.pwr_x_slot.value = 0
-    for offset in (4, 1, 8, size + 2):
+    for offset in (4, 1, 8, size, size + 1, size + 2):
         watch.clear()
         dut.pwr_x_slot.value = 0
         probes = [Probe(gram, dmat, streams, rel * trace) for rel in (1e-2, 0.2)]
@@ -180,6 +188,15 @@ async def test_trace_across_loads(dut):
             "B %d cycles after A: starts %s, GRAM row 0 read at %s",
             offset, watch.starts, watch.row0_reads,
         )
+        owners = [e for e in range(ENGINES) if watch.diagonals[e]]
+        assert len(owners) == 2, f"diagonals credited on engines {owners}"
+        for e in owners:
+            rows = [row for _, row in watch.diagonals[e]]
+            assert rows == list(range(size)), f"engine {e} credited diagonals of rows {rows}"
+            dut._log.info(
+                "engine %d: row 0 arrives at %d, B_%d,%d in chol_bd_* at %d",
+                e, watch.arrivals[e][0][0], size - 1, size - 1, watch.diagonals[e][-1][0],
+            )
         for probe, slot, name in zip(probes, slots, "AB"):
             xmat = await bench.read_x(slot, size)
             check_probe(dut._log, probe, results[slot][0], xmat, f"probe {name} of offset {offset}")
