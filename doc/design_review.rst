@@ -355,10 +355,12 @@ run in every solver unit test.
      - medium
      - None needed. Each GRAM row carries its owners through the read, and ``chol_bd_*`` is kept
        per probe from the arrival gated by those owners. The running maximum restarts on the
-       probe's own row 0.
-     - ``test-chol-timing`` ``test_trace_across_loads`` (B 1, 4, 8 and L + 2 cycles behind A,
-       trace and maximum diagonal of both probes against the model); ``diagonal_in_order``,
-       ``every_diagonal_credited``
+       probe's own row 0. The second load leaves one idle cycle after the first, so B's row 0
+       arrives a cycle after A's B_15,15 is in ``chol_bd_*``, and that nearest case is the one
+       tested.
+     - ``test-chol-timing`` ``test_trace_across_loads`` (B 1, 4, 8, L, L + 1 and L + 2 cycles
+       behind A, trace and maximum diagonal of both probes against the model);
+       ``diagonal_in_order``, ``every_diagonal_credited``
    * - T4
      - A reset in the middle of a probe, with a start in the first cycle after it. A stale valid
        bit of ``chol_bd_*`` would add a diagonal to the new probe's trace.
