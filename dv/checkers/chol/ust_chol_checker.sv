@@ -164,7 +164,6 @@ module ust_chol_engine_checker (
     input logic [3:0] chol_x_wr_addr,
     input logic [15:0] chol_a_busy,
     input logic [15:0] chol_x_busy,
-    input logic chol_pf_push,
     input logic chol_pf_pop,
     input logic [3:0] chol_pf_count,
     input logic chol_sum_in_op,
@@ -200,7 +199,6 @@ module ust_chol_engine_checker (
 );
 
   localparam int ROWS = 16;
-  localparam int PF_DEPTH = 8;
   localparam int GRANT_TO_FMS = 8;
   localparam int PROBE_LIMIT = 4000;
 
@@ -280,8 +278,6 @@ module ust_chol_engine_checker (
   assert property (chol_a_wr_en || chol_x_wr_en |-> chol_busy);
 
   // multiplier FIFO
-  pf_no_overflow :
-  assert property (chol_pf_push |-> chol_pf_count < PF_DEPTH || chol_pf_pop);
   pf_no_underflow :
   assert property (chol_pf_pop |-> chol_pf_count != 0);
   pf_empty_at_finish :
@@ -387,7 +383,6 @@ bind ust_chol_engine ust_chol_engine_checker u_engine_checker (
     .chol_x_wr_addr(4'(chol_x_wr_addr)),
     .chol_a_busy(16'(chol_a_busy)),
     .chol_x_busy(16'(chol_x_busy)),
-    .chol_pf_push(chol_pf_push),
     .chol_pf_pop(chol_pf_pop),
     .chol_pf_count(chol_pf_count),
     .chol_sum_in_op(chol_sum_in_op),
@@ -430,7 +425,7 @@ module ust_chol_pivot_checker (
     input logic piv_valid,
     input logic piv_fail,
     input logic [31:0] piv_r,
-    input logic [31:0] piv_q
+    input logic [33:0] piv_q
 );
 
   localparam int LAT = 7;
@@ -458,4 +453,38 @@ bind ust_chol_pivot ust_chol_pivot_checker u_pivot_checker (
     .piv_fail (piv_fail),
     .piv_r    (piv_r),
     .piv_q    (piv_q)
+);
+
+// The multiplier queue of back substitution never takes a result it has no room for.
+module ust_chol_fetch_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic fetch_push,
+    input logic fetch_pop,
+    input logic [3:0] fetch_count,
+    input logic [3:0] fetch_fly
+);
+
+  localparam int DEPTH = 8;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  push_with_room :
+  assert property (fetch_push |-> fetch_count < DEPTH || fetch_pop);
+  pop_when_held :
+  assert property (fetch_pop |-> fetch_count != 0);
+  reads_within_slots :
+  assert property (fetch_count + fetch_fly <= DEPTH);
+
+endmodule
+
+bind ust_chol_fetch ust_chol_fetch_checker u_fetch_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fetch_push (fetch_push),
+    .fetch_pop  (fetch_pop),
+    .fetch_count(fetch_count),
+    .fetch_fly  (fetch_fly)
 );
