@@ -12,11 +12,13 @@ memory_map
 flatten
 opt_clean
 
-# only the ports and the stored words are matched, so every partition reaches back to the ports
-# and sees the assumption made in wrap_gram
+# The ports, the stored words and the read address registers are matched, except the address
+# registers of bank 16, where the mutant adds a word. Left unmatched, they stay in the partitions of
+# that bank's read data together with rd0_seen of wrap_gram, which shows that a lane read in the
+# cycle before never holds the address of the added word.
 [match *]
-gold-nomatch /(?!(clk|wr_en|wr_row|wr_col|wr_data|rd0_en|rd0_row|rd0_col|rd0_data)$)(?!.*\.g_flop\.flop_(mem\[[0-9]+\]|rdata)$).*/
-gate-nomatch /(?!(clk|wr_en|wr_row|wr_col|wr_data|rd0_en|rd0_row|rd0_col|rd0_data)$)(?!.*\.g_flop\.flop_(mem\[[0-9]+\]|rdata)$).*/
+gold-nomatch /(?!(clk|wr_en|wr_row|wr_col|wr_data|rd0_en|rd0_row|rd0_col|rd0_data)$)(?!.*\.g_flop\.flop_mem\[[0-9]+\]$)(?!.*\.g_bank\[(?!16\])[0-9]+\]\..*\.copy_addr$).*/
+gate-nomatch /(?!(clk|wr_en|wr_row|wr_col|wr_data|rd0_en|rd0_row|rd0_col|rd0_data)$)(?!.*\.g_flop\.flop_mem\[[0-9]+\]$)(?!.*\.g_bank\[(?!16\])[0-9]+\]\..*\.copy_addr$).*/
 
 [strategy simple]
 use sat

@@ -24,6 +24,7 @@ module wrap_gram (
   input [UST_LANES*CRD_W-1:0] rd0_col;
   output [UST_LANES*UST_CWIDE_W-1:0] rd0_data;
 
+  wire [UST_LANES*UST_CWIDE_W-1:0] rd0_region;
   wire [UST_LANES*UST_CWIDE_W-1:0] rd1_unused;
 
   // Assumption at the region's ports: an enabled lane b addresses an element (r, c) with
@@ -44,6 +45,22 @@ module wrap_gram (
     end
   endgenerate
 
+  // Lanes read in the cycle before. Read data is compared on these lanes only, because a lane
+  // that was not read returns unspecified data. The register starts at zero, as no lane was read
+  // before the first cycle.
+  reg [UST_LANES-1:0] rd0_seen = {UST_LANES{1'b0}};
+
+  always @(posedge clk) begin
+    rd0_seen <= rd0_en & fit_rd0;
+  end
+
+  generate
+    for (lane = 0; lane < UST_LANES; lane = lane + 1) begin : g_seen
+      assign rd0_data[lane*UST_CWIDE_W+:UST_CWIDE_W] =
+          rd0_region[lane*UST_CWIDE_W+:UST_CWIDE_W] & {UST_CWIDE_W{rd0_seen[lane]}};
+    end
+  endgenerate
+
   // the large build's GRAM region, the only diagonal layout
   ust_mem_region #(
       .ROWS (UST_L_MAX),
@@ -59,7 +76,7 @@ module wrap_gram (
       .rd0_en(rd0_en & fit_rd0),
       .rd0_row(rd0_row),
       .rd0_col(rd0_col),
-      .rd0_data(rd0_data),
+      .rd0_data(rd0_region),
       .rd1_en({UST_LANES{1'b0}}),
       .rd1_row({UST_LANES * CRD_W{1'b0}}),
       .rd1_col({UST_LANES * CRD_W{1'b0}}),
