@@ -20,5 +20,7 @@ opt_clean
 gold-nomatch /(?!(clk|wr_en|wr_row|wr_col|wr_data|rd0_en|rd0_row|rd0_col|rd0_data)$)(?!.*\.g_flop\.flop_mem\[[0-9]+\]$)(?!.*\.g_bank\[(?!16\])[0-9]+\]\..*\.copy_addr$).*/
 gate-nomatch /(?!(clk|wr_en|wr_row|wr_col|wr_data|rd0_en|rd0_row|rd0_col|rd0_data)$)(?!.*\.g_flop\.flop_mem\[[0-9]+\]$)(?!.*\.g_bank\[(?!16\])[0-9]+\]\..*\.copy_addr$).*/
 
+# The sat strategy is not used. Its base case has no solution once a partition holds a register
+# without an initial value, so it passed a copy whose bank 16 stored a word at the wrong address.
 [strategy simple]
-use sat
+use sby
