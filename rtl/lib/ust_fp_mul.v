@@ -76,44 +76,76 @@ module ust_fp_mul (
       {{HALF_W{1'b0}}, mul_lh_s1, {HALF_W{1'b0}}};
   wire [PROD_W-1:0] mul_prod = {mul_hh_s1, mul_ll_s1} + mul_cross;
 
-  reg [PROD_W-1:0] mul_prod_s2;
+  // The low product bits are reduced to a sticky bit here, and the bits that both
+  // mantissa alignments share to one all-ones flag for the rounding carry.
+  wire mul_sticky_low = |mul_prod[MANT_W-3:0];
+  wire mul_ones_mid = &mul_prod[PROD_W-2:MANT_W];
+
+  // exponent ranges for an increment of 0, 1 or 2
+  wire signed [CALC_W-1:0] mul_exp_inc[0:2];
+  wire [2:0] mul_over;
+  wire [2:0] mul_under;
+
+  genvar inc;
+  generate
+    for (inc = 0; inc < 3; inc = inc + 1) begin : g_inc
+      assign mul_exp_inc[inc] = mul_exp_s1 + inc;
+      assign mul_over[inc] = mul_exp_inc[inc] > EXP_MAX;
+      assign mul_under[inc] = mul_exp_inc[inc] < EXP_MIN;
+    end
+  endgenerate
+
+  reg [PROD_W-1:MANT_W-2] mul_high_s2;
+  reg mul_sticky_s2;
+  reg mul_ones_s2;
+  reg [OUT_EXP_W-1:0] mul_exp_base_s2;
+  reg [2:0] mul_over_s2;
+  reg [2:0] mul_under_s2;
   reg mul_sign_s2;
   reg mul_zero_s2;
   reg mul_sat_s2;
-  reg signed [CALC_W-1:0] mul_exp_s2;
 
   always @(posedge clk) begin
-    mul_prod_s2 <= mul_prod;
+    mul_high_s2 <= mul_prod[PROD_W-1:MANT_W-2];
+    mul_sticky_s2 <= mul_sticky_low;
+    mul_ones_s2 <= mul_ones_mid;
+    mul_exp_base_s2 <= mul_exp_s1[OUT_EXP_W-1:0];
+    mul_over_s2 <= mul_over;
+    mul_under_s2 <= mul_under;
     mul_sign_s2 <= mul_sign_s1;
     mul_zero_s2 <= mul_zero_s1;
-    mul_sat_s2  <= mul_sat_s1;
-    mul_exp_s2  <= mul_exp_s1;
+    mul_sat_s2 <= mul_sat_s1;
   end
 
   // stage 3: normalize and round
-  wire mul_top = mul_prod_s2[PROD_W-1];
-  wire [MANT_W-1:0] mul_mant = mul_top ? mul_prod_s2[PROD_W-1:MANT_W] : mul_prod_s2[PROD_W-2:MANT_W-1];
-  wire mul_guard = mul_top ? mul_prod_s2[MANT_W-1] : mul_prod_s2[MANT_W-2];
-  wire mul_sticky = mul_top ? |mul_prod_s2[MANT_W-2:0] : |mul_prod_s2[MANT_W-3:0];
-  wire mul_round_up = mul_guard & (mul_sticky | mul_mant[0]);
-  wire [MANT_W:0] mul_mant_rnd = {1'b0, mul_mant} + {{MANT_W{1'b0}}, mul_round_up};
-  wire signed [CALC_W-1:0] mul_exp_rnd = mul_exp_s2 + $signed(
-      {{(CALC_W - 1) {1'b0}}, mul_top}
-  ) + $signed(
-      {{(CALC_W - 1) {1'b0}}, mul_mant_rnd[MANT_W]}
-  );
+  wire mul_top = mul_high_s2[PROD_W-1];
+  wire [UST_WIDE_FRAC_W-1:0] mul_frac = mul_top ? mul_high_s2[PROD_W-2:MANT_W] :
+      mul_high_s2[PROD_W-3:MANT_W-1];
+  wire mul_guard = mul_top ? mul_high_s2[MANT_W-1] : mul_high_s2[MANT_W-2];
+  wire mul_sticky = mul_sticky_s2 | (mul_top & mul_high_s2[MANT_W-2]);
+  wire mul_round_up = mul_guard & (mul_sticky | mul_frac[0]);
+  wire mul_carry = mul_round_up & mul_ones_s2 & (mul_top | mul_high_s2[MANT_W-1]);
+  wire [UST_WIDE_FRAC_W-1:0] mul_frac_rnd = mul_frac + {{(UST_WIDE_FRAC_W - 1) {1'b0}}, mul_round_up};
+
+  // the exponent rises by one for a top product bit and by one for a rounding carry
+  wire [1:0] mul_inc = {1'b0, mul_top} + {1'b0, mul_carry};
+  wire [OUT_EXP_W-1:0] mul_exp_rnd = mul_exp_base_s2 + {{(OUT_EXP_W - 2) {1'b0}}, mul_inc};
+  wire mul_exp_over = mul_top ? (mul_carry ? mul_over_s2[2] : mul_over_s2[1]) :
+      (mul_carry ? mul_over_s2[1] : mul_over_s2[0]);
+  wire mul_exp_under = mul_top ? (mul_carry ? mul_under_s2[2] : mul_under_s2[1]) :
+      (mul_carry ? mul_under_s2[1] : mul_under_s2[0]);
 
   reg [OUT_W-1:0] mul_y_s3;
 
   always @(posedge clk) begin
     if (mul_zero_s2) begin
       mul_y_s3 <= {OUT_W{1'b0}};
-    end else if (mul_sat_s2 || mul_exp_rnd > EXP_MAX) begin
+    end else if (mul_sat_s2 || mul_exp_over) begin
       mul_y_s3 <= {mul_sign_s2, OUT_SAT, {UST_WIDE_FRAC_W{1'b0}}};
-    end else if (mul_exp_rnd < EXP_MIN) begin
+    end else if (mul_exp_under) begin
       mul_y_s3 <= {OUT_W{1'b0}};
     end else begin
-      mul_y_s3 <= {mul_sign_s2, mul_exp_rnd[OUT_EXP_W-1:0], mul_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+      mul_y_s3 <= {mul_sign_s2, mul_exp_rnd, mul_frac_rnd};
     end
   end
 
