@@ -156,28 +156,34 @@ module ust_fp_log2 (
     log_sat_s3 <= log_sat_s2;
   end
 
-  // stage 4: (c1 + c2 t) t in six parts, two halves of c1 + c2 t by three slices of t
+  // stage 4: (c1 + c2 t) t in six parts, two halves of c1 + c2 t by three slices of t,
+  // with the parts of each half summed
   wire signed [UPPER_W-1:0] log_upper = log_inner_s3[INNER_W-1:LOWER_W];
   wire [LOWER_W-1:0] log_lower = log_inner_s3[LOWER_W-1:0];
 
-  reg signed [UPPER_W+TOP_W-1:0] log_part_uh_s4;
-  reg signed [UPPER_W+SLICE_W:0] log_part_um_s4;
-  reg signed [UPPER_W+SLICE_W:0] log_part_ul_s4;
-  reg [LOWER_W+TOP_W-1:0] log_part_lh_s4;
-  reg [LOWER_W+SLICE_W-1:0] log_part_lm_s4;
-  reg [LOWER_W+SLICE_W-1:0] log_part_ll_s4;
+  wire signed [UPPER_W+TOP_W-1:0] log_part_uh = log_upper * $signed({1'b0, log_t_upper_s3[T_W-1:2*SLICE_W]});
+  wire signed [UPPER_W+SLICE_W:0] log_part_um = log_upper * $signed({1'b0, log_t_upper_s3[2*SLICE_W-1:SLICE_W]});
+  wire signed [UPPER_W+SLICE_W:0] log_part_ul = log_upper * $signed({1'b0, log_t_upper_s3[SLICE_W-1:0]});
+  wire [LOWER_W+TOP_W-1:0] log_part_lh = log_lower * log_t_lower_s3[T_W-1:2*SLICE_W];
+  wire [LOWER_W+SLICE_W-1:0] log_part_lm = log_lower * log_t_lower_s3[2*SLICE_W-1:SLICE_W];
+  wire [LOWER_W+SLICE_W-1:0] log_part_ll = log_lower * log_t_lower_s3[SLICE_W-1:0];
+  wire signed [UPPER_W+T_W-1:0] log_upper_t = {log_part_uh, {(2 * SLICE_W) {1'b0}}} + {
+    {(T_W - 2 * SLICE_W - 1) {log_part_um[UPPER_W+SLICE_W]}}, log_part_um, {SLICE_W{1'b0}}
+  } + {{(T_W - SLICE_W - 1) {log_part_ul[UPPER_W+SLICE_W]}}, log_part_ul};
+  wire [LOWER_W+T_W-1:0] log_lower_t = {log_part_lh, {(2 * SLICE_W) {1'b0}}} +
+      {{(T_W - 2 * SLICE_W) {1'b0}}, log_part_lm, {SLICE_W{1'b0}}} +
+      {{(T_W - SLICE_W) {1'b0}}, log_part_ll};
+
+  reg signed [UPPER_W+T_W-1:0] log_upper_t_s4;
+  reg [LOWER_W+T_W-1:0] log_lower_t_s4;
   reg [VALUE_FRAC_W-1:0] log_c0_s4;
   reg [UST_EXP_W-1:0] log_int_s4;
   reg log_nonpos_s4;
   reg log_sat_s4;
 
   always @(posedge clk) begin
-    log_part_uh_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[T_W-1:2*SLICE_W]});
-    log_part_um_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[2*SLICE_W-1:SLICE_W]});
-    log_part_ul_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[SLICE_W-1:0]});
-    log_part_lh_s4 <= log_lower * log_t_lower_s3[T_W-1:2*SLICE_W];
-    log_part_lm_s4 <= log_lower * log_t_lower_s3[2*SLICE_W-1:SLICE_W];
-    log_part_ll_s4 <= log_lower * log_t_lower_s3[SLICE_W-1:0];
+    log_upper_t_s4 <= log_upper_t;
+    log_lower_t_s4 <= log_lower_t;
     log_c0_s4 <= log_c0_s3;
     log_int_s4 <= log_int_s3;
     log_nonpos_s4 <= log_nonpos_s3;
@@ -185,32 +191,14 @@ module ust_fp_log2 (
   end
 
   // stage 5: e + c0 + (c1 + c2 t) t in fixed point, e and c0 side by side
-  wire signed [SUM_W-1:0] log_part_uh = {
-    {(SUM_W - UPPER_W - TOP_W - LOWER_W - 2 * SLICE_W) {log_part_uh_s4[UPPER_W+TOP_W-1]}},
-    log_part_uh_s4,
-    {(LOWER_W + 2 * SLICE_W) {1'b0}}
-  };
-  wire signed [SUM_W-1:0] log_part_um = {
-    {(SUM_W - UPPER_W - SLICE_W - 1 - LOWER_W - SLICE_W) {log_part_um_s4[UPPER_W+SLICE_W]}},
-    log_part_um_s4,
-    {(LOWER_W + SLICE_W) {1'b0}}
-  };
-  wire signed [SUM_W-1:0] log_part_ul = {
-    {(SUM_W - UPPER_W - SLICE_W - 1 - LOWER_W) {log_part_ul_s4[UPPER_W+SLICE_W]}},
-    log_part_ul_s4,
-    {LOWER_W{1'b0}}
-  };
-  wire signed [SUM_W-1:0] log_part_lh = {
-    {(SUM_W - LOWER_W - TOP_W - 2 * SLICE_W) {1'b0}}, log_part_lh_s4, {(2 * SLICE_W) {1'b0}}
-  };
-  wire signed [SUM_W-1:0] log_part_lm = {
-    {(SUM_W - LOWER_W - 2 * SLICE_W) {1'b0}}, log_part_lm_s4, {SLICE_W{1'b0}}
-  };
-  wire signed [SUM_W-1:0] log_part_ll = {{(SUM_W - LOWER_W - SLICE_W) {1'b0}}, log_part_ll_s4};
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SUM_W-1:0] log_sum = $signed(
       {log_int_s4, log_c0_s4, {T_W{1'b0}}}
-  ) + log_part_uh + log_part_um + log_part_ul + log_part_lh + log_part_lm + log_part_ll;
+  ) + $signed(
+      {{(SUM_W - UPPER_W - T_W - LOWER_W) {log_upper_t_s4[UPPER_W+T_W-1]}}, log_upper_t_s4, {LOWER_W{1'b0}}}
+  ) + $signed(
+      {{(SUM_W - LOWER_W - T_W) {1'b0}}, log_lower_t_s4}
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the sign is held twice, one copy for each half of the magnitude
