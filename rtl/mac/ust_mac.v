@@ -170,6 +170,7 @@ module ust_mac (
   wire [UST_DIM_W-1:0] mac_seq_rows;
   wire [LANE_W*UST_LANES-1:0] mac_seq_lane_group;
   wire [OFFSET_W*UST_LANES-1:0] mac_seq_lane_offset;
+  wire [UST_LANES-1:0] mac_seq_lane_fam_a;
   wire [1:0] mac_bank_busy;
 
   ust_mac_seq u_seq (
@@ -219,7 +220,8 @@ module ust_mac (
       .mac_seq_groups(mac_seq_groups),
       .mac_seq_rows(mac_seq_rows),
       .mac_seq_lane_group(mac_seq_lane_group),
-      .mac_seq_lane_offset(mac_seq_lane_offset)
+      .mac_seq_lane_offset(mac_seq_lane_offset),
+      .mac_seq_lane_fam_a(mac_seq_lane_fam_a)
   );
 
   // tags follow each issue down the pipeline
@@ -305,17 +307,37 @@ module ust_mac (
   wire [VEC_W-1:0] mac_lane_slot_q;
   wire mac_rd_bank;
   wire [1:0] mac_rd_slot;
-  wire mac_lane_cap = mac_cap_valid && mac_seq_fam_a;
+  wire [TAG_W-1:0] mac_tag_before_cap = mac_tag_s[CAP_STAGE-1];
 
   genvar lane;
   generate
     for (lane = 0; lane < UST_LANES; lane = lane + 1) begin : g_lane
       wire [LANE_W-1:0] mac_group = mac_seq_lane_group[lane*LANE_W+:LANE_W];
       wire [OFFSET_W-1:0] mac_offset = mac_seq_lane_offset[lane*OFFSET_W+:OFFSET_W];
+      wire mac_fam_a = mac_seq_lane_fam_a[lane];
+
+      // capture fields of the tag, one copy for each lane
+      // These equal the fields of mac_tag_cap. They carry keep because synthesis joins them
+      // with the tag register otherwise, which then drives the slot enables of every lane.
+      (* keep *) reg mac_cap_valid_copy;
+      (* keep *) reg mac_cap_bank_copy;
+      (* keep *) reg [1:0] mac_cap_slot_copy;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mac_cap_valid_copy <= 1'b0;
+          mac_cap_bank_copy <= 1'b0;
+          mac_cap_slot_copy <= 2'd0;
+        end else begin
+          mac_cap_valid_copy <= mac_tag_before_cap[TAG_VALID] && mac_tag_before_cap[TAG_LAST];
+          mac_cap_bank_copy <= mac_tag_before_cap[TAG_BANK];
+          mac_cap_slot_copy <= mac_tag_before_cap[TAG_SLOT+:2];
+        end
+      end
 
       // layer-spanning ops: the scalar of the group and the vector element of the layer
-      wire [UST_CWIDE_W-1:0] mac_a = mac_seq_fam_a ? mac_sca_s3[mac_group*UST_CWIDE_W+:UST_CWIDE_W] : mac_bsc_s3;
-      wire [UST_CWIDE_W-1:0] mac_b = mac_seq_fam_a ? mac_vec_s3[mac_offset*UST_CWIDE_W+:UST_CWIDE_W] :
+      wire [UST_CWIDE_W-1:0] mac_a = mac_fam_a ? mac_sca_s3[mac_group*UST_CWIDE_W+:UST_CWIDE_W] : mac_bsc_s3;
+      wire [UST_CWIDE_W-1:0] mac_b = mac_fam_a ? mac_vec_s3[mac_offset*UST_CWIDE_W+:UST_CWIDE_W] :
           mac_vec_s3[lane*UST_CWIDE_W+:UST_CWIDE_W];
 
       ust_mac_lane u_lane (
@@ -325,9 +347,9 @@ module ust_mac (
           .mac_b(mac_b),
           .mac_conj(mac_conj),
           .mac_first(mac_lane_first),
-          .mac_cap(mac_lane_cap),
-          .mac_cap_bank(mac_cap_bank),
-          .mac_cap_slot(mac_cap_slot),
+          .mac_cap(mac_cap_valid_copy && mac_fam_a),
+          .mac_cap_bank(mac_cap_bank_copy),
+          .mac_cap_slot(mac_cap_slot_copy),
           .mac_rd_bank(mac_rd_bank),
           .mac_rd_slot(mac_rd_slot),
           .mac_sum(mac_lane_sum[lane*UST_CWIDE_W+:UST_CWIDE_W]),

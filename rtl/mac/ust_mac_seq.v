@@ -45,7 +45,8 @@ module ust_mac_seq (
     mac_seq_groups,
     mac_seq_rows,
     mac_seq_lane_group,
-    mac_seq_lane_offset
+    mac_seq_lane_offset,
+    mac_seq_lane_fam_a
 );
 
   // the shared definitions are mostly unused here
@@ -118,6 +119,7 @@ module ust_mac_seq (
   output reg [UST_DIM_W-1:0] mac_seq_rows;
   output reg [LANE_W*UST_LANES-1:0] mac_seq_lane_group;
   output reg [OFFSET_W*UST_LANES-1:0] mac_seq_lane_offset;
+  output [UST_LANES-1:0] mac_seq_lane_fam_a;
 
   // lane placement for the layer-spanning ops
   function [GROUP_W-1:0] groups_of;
@@ -435,5 +437,22 @@ module ust_mac_seq (
       mac_x_col   <= cur_layer;
     end
   end
+
+  // a copy of mac_seq_fam_a for each lane
+  // The copies carry keep because synthesis joins equal registers, and the one left then
+  // selects the operands of every lane.
+  genvar copy;
+  generate
+    for (copy = 0; copy < UST_LANES; copy = copy + 1) begin : g_fam_a
+      (* keep *) reg seq_fam_a_copy;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) seq_fam_a_copy <= 1'b0;
+        else if (seq_state == ST_SETUP) seq_fam_a_copy <= op_hv || op_gram;
+      end
+
+      assign mac_seq_lane_fam_a[copy] = seq_fam_a_copy;
+    end
+  endgenerate
 
 endmodule
