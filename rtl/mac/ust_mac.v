@@ -271,6 +271,14 @@ module ust_mac (
   wire [PASS_W-1:0] mac_acc_pass = mac_tag_acc[TAG_PASS+:PASS_W];
   wire [PASS_W-1:0] mac_cap_pass = mac_tag_cap[TAG_PASS+:PASS_W];
   /* verilator lint_on UNUSEDSIGNAL */
+  // the lane copies of the tag fields, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*UST_LANES-1:0] mac_lane_first_q;
+  wire [UST_LANES-1:0] mac_lane_cap_valid;
+  wire [UST_LANES-1:0] mac_lane_cap_bank;
+  wire [UST_LANES-1:0] mac_lane_cap_slot_low;
+  wire [UST_LANES-1:0] mac_lane_cap_slot_high;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [UST_LAYER_W-1:0] mac_cap_layer = mac_tag_cap[TAG_LAYER+:UST_LAYER_W];
   wire [UST_IDX_W-1:0] mac_cap_base = mac_tag_cap[TAG_BASE+:UST_IDX_W];
 
@@ -335,6 +343,11 @@ module ust_mac (
         end
       end
 
+      assign mac_lane_cap_valid[lane] = mac_cap_valid_copy;
+      assign mac_lane_cap_bank[lane] = mac_cap_bank_copy;
+      assign mac_lane_cap_slot_low[lane] = mac_cap_slot_copy[0];
+      assign mac_lane_cap_slot_high[lane] = mac_cap_slot_copy[1];
+
       // layer-spanning ops: the scalar of the group and the vector element of the layer
       wire [UST_CWIDE_W-1:0] mac_a = mac_fam_a ? mac_sca_s3[mac_group*UST_CWIDE_W+:UST_CWIDE_W] : mac_bsc_s3;
       wire [UST_CWIDE_W-1:0] mac_b = mac_fam_a ? mac_vec_s3[mac_offset*UST_CWIDE_W+:UST_CWIDE_W] :
@@ -353,7 +366,8 @@ module ust_mac (
           .mac_rd_bank(mac_rd_bank),
           .mac_rd_slot(mac_rd_slot),
           .mac_sum(mac_lane_sum[lane*UST_CWIDE_W+:UST_CWIDE_W]),
-          .mac_slot_q(mac_lane_slot_q[lane*UST_CWIDE_W+:UST_CWIDE_W])
+          .mac_slot_q(mac_lane_slot_q[lane*UST_CWIDE_W+:UST_CWIDE_W]),
+          .mac_first_q(mac_lane_first_q[lane*2+:2])
       );
     end
   endgenerate

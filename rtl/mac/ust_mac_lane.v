@@ -11,7 +11,8 @@ module ust_mac_lane (
     mac_rd_bank,
     mac_rd_slot,
     mac_sum,
-    mac_slot_q
+    mac_slot_q,
+    mac_first_q
 );
 
   // the shared definitions are mostly unused here
@@ -35,6 +36,7 @@ module ust_mac_lane (
   input [1:0] mac_rd_slot;
   output [UST_CWIDE_W-1:0] mac_sum;
   output reg [UST_CWIDE_W-1:0] mac_slot_q;
+  output [1:0] mac_first_q;
 
   // operand registers, one copy for each multiplier
   // Each half of a and b feeds two multipliers, which loaded a single register with 28 pins.
@@ -132,6 +134,8 @@ module ust_mac_lane (
       mac_first_imag_s11 <= mac_first;
     end
   end
+
+  assign mac_first_q = {mac_first_imag_s11, mac_first_real_s11};
 
   wire [UST_CWIDE_W-1:0] mac_acc = {
     mac_first_imag_s11 ? {UST_WIDE_W{1'b0}} : mac_sum[UST_CWIDE_W-1:UST_WIDE_W],

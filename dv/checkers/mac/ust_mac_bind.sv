@@ -34,5 +34,11 @@ bind ust_mac ust_mac_checker u_mac_checker (
     .mac_drn_final(mac_drn_final),
     .mac_rd_bank(mac_rd_bank),
     .mac_rd_slot(mac_rd_slot),
-    .mac_pass_wait(u_seq.a_stall && u_seq.seq_state == 2'd2)
+    .mac_pass_wait(u_seq.a_stall && u_seq.seq_state == 2'd2),
+    .mac_lane_fam_a({&mac_seq_lane_fam_a, |mac_seq_lane_fam_a}),
+    .mac_lane_first({&mac_lane_first_q, |mac_lane_first_q}),
+    .mac_lane_cap_valid({&mac_lane_cap_valid, |mac_lane_cap_valid}),
+    .mac_lane_cap_bank({&mac_lane_cap_bank, |mac_lane_cap_bank}),
+    .mac_lane_cap_slot_all({&mac_lane_cap_slot_high, &mac_lane_cap_slot_low}),
+    .mac_lane_cap_slot_any({|mac_lane_cap_slot_high, |mac_lane_cap_slot_low})
 );

@@ -34,7 +34,13 @@ module ust_mac_checker (
     input logic mac_drn_final,
     input logic mac_rd_bank,
     input logic [1:0] mac_rd_slot,
-    input logic mac_pass_wait
+    input logic mac_pass_wait,
+    input logic [1:0] mac_lane_fam_a,
+    input logic [1:0] mac_lane_first,
+    input logic [1:0] mac_lane_cap_valid,
+    input logic [1:0] mac_lane_cap_bank,
+    input logic [1:0] mac_lane_cap_slot_all,
+    input logic [1:0] mac_lane_cap_slot_any
 );
 
   localparam logic [2:0] MOP_HV = 3'd0;
@@ -180,6 +186,19 @@ module ust_mac_checker (
       (mac_op_q == MOP_GRAM && mac_memw_region == RGN_GRAM) ||
       ((mac_op_q == MOP_VX || mac_op_q == MOP_MF || mac_op_q == MOP_SCALE ||
         mac_op_q == MOP_RESCALE) && mac_memw_region == RGN_V));
+
+  // the lane copies agree with the register they copy, all of them (and) and any of them (or)
+  a_lane_fam_a :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_lane_fam_a == {2{mac_seq_fam_a}});
+  a_lane_first :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_lane_first == {2{mac_acc_first}});
+  a_lane_cap_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_lane_cap_valid == {2{mac_cap_valid}});
+  a_lane_cap_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_lane_cap_bank == {2{mac_cap_bank}});
+  a_lane_cap_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_lane_cap_slot_all == mac_cap_slot && mac_lane_cap_slot_any == mac_cap_slot);
 
   // corners seen, read by the testbench at the end of the run
   int unsigned seen_both_banks;
