@@ -271,6 +271,7 @@ module ust_mac (
   wire [PASS_W-1:0] mac_acc_pass = mac_tag_acc[TAG_PASS+:PASS_W];
   wire [PASS_W-1:0] mac_cap_pass = mac_tag_cap[TAG_PASS+:PASS_W];
   /* verilator lint_on UNUSEDSIGNAL */
+
   // the lane copies of the tag fields, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*UST_LANES-1:0] mac_lane_first_q;
