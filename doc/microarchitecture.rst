@@ -235,9 +235,8 @@ result bit for bit. Each product takes the scalar as its first operand and the v
 conjugated where the table says, as its second. MF multiplies by the constant 1.0, which is
 exact. Products span only m < M, n < N and l < L of the job.
 
-Every lane registers its own copies of the controls that it reads each cycle: the first-term flag
-(one copy for each half of its complex adder), the valid, bank and slot of a result capture, and
-the operand family of the op. They hold the same values as the pipeline tag and the sequencer
+Every lane registers its own copies of the controls that it reads each cycle: the first-term flag,
+the valid, bank and slot of a result capture, and the operand family of the op. They hold the same values as the pipeline tag and the sequencer
 register they copy, and they must stay separate registers in synthesis. A single register that
 drives the whole array, as the tag did when synthesis joined the copies, cost about 350 ps of
 buffering in the large build.

@@ -119,28 +119,19 @@ module ust_mac_lane (
 
   // Four dot products rotate through the adder, so its output is the running sum of the
   // product arriving now. The first term of a dot product adds to +0 instead.
-  // The first flag arrives a cycle early and is registered here, once for each half of the
-  // adder. The copies carry keep because synthesis otherwise joins them with the tag register
-  // of the pipeline, which then drives every lane.
-  (* keep *) reg mac_first_real_s11;
-  (* keep *) reg mac_first_imag_s11;
+  // The first flag arrives a cycle early and is registered here. The register carries keep
+  // because synthesis otherwise joins the copies of all lanes with the tag register of the
+  // pipeline, which then drives every lane. Copies for each half of the adder were slower.
+  (* keep *) reg mac_first_s11;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mac_first_real_s11 <= 1'b0;
-      mac_first_imag_s11 <= 1'b0;
-    end else begin
-      mac_first_real_s11 <= mac_first;
-      mac_first_imag_s11 <= mac_first;
-    end
+    if (!rst_n) mac_first_s11 <= 1'b0;
+    else mac_first_s11 <= mac_first;
   end
 
-  assign mac_first_q = {mac_first_imag_s11, mac_first_real_s11};
+  assign mac_first_q = {2{mac_first_s11}};
 
-  wire [UST_CWIDE_W-1:0] mac_acc = {
-    mac_first_imag_s11 ? {UST_WIDE_W{1'b0}} : mac_sum[UST_CWIDE_W-1:UST_WIDE_W],
-    mac_first_real_s11 ? {UST_WIDE_W{1'b0}} : mac_sum[UST_WIDE_W-1:0]
-  };
+  wire [UST_CWIDE_W-1:0] mac_acc = mac_first_s11 ? {UST_CWIDE_W{1'b0}} : mac_sum;
 
   ust_cadd u_cadd (
       .clk(clk),
