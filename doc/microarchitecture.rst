@@ -236,10 +236,11 @@ conjugated where the table says, as its second. MF multiplies by the constant 1.
 exact. Products span only m < M, n < N and l < L of the job.
 
 Every lane registers its own copies of the controls that it reads each cycle: the first-term flag,
-the valid, bank and slot of a result capture, and the operand family of the op. They hold the same values as the pipeline tag and the sequencer
-register they copy, and they must stay separate registers in synthesis. A single register that
-drives the whole array, as the tag did when synthesis joined the copies, cost about 350 ps of
-buffering in the large build.
+the valid, bank and slot of a result capture, and the operand family of the op. They hold the same
+values as the pipeline tag and the sequencer register they copy. The capture and family copies must
+stay separate registers in synthesis, because a single register that drives the whole array costs
+hundreds of picoseconds of buffering in the large build. The first-term flag is left free to
+synthesis, which built the adder behind it slower when its copies were held apart.
 
 The scalar ports ``mac_t_req``, ``mac_t_layer``, ``mac_t_col`` (to ``ust_user``) and ``mac_x_req``,
 ``mac_x_row``, ``mac_x_col`` (to ``ust_chol``) return ``user_t_data`` and ``chol_x_data`` UST_RD_LAT

@@ -119,10 +119,8 @@ module ust_mac_lane (
 
   // Four dot products rotate through the adder, so its output is the running sum of the
   // product arriving now. The first term of a dot product adds to +0 instead.
-  // The first flag arrives a cycle early and is registered here. The register carries keep
-  // because synthesis otherwise joins the copies of all lanes with the tag register of the
-  // pipeline, which then drives every lane. Copies for each half of the adder were slower.
-  (* keep *) reg mac_first_s11;
+  // the first flag arrives a cycle early and is registered here to keep its fanout local
+  reg mac_first_s11;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) mac_first_s11 <= 1'b0;
