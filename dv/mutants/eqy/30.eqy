@@ -20,6 +20,7 @@ gate-nomatch *slot_x_ra*
 gate-nomatch *slot_x_re*
 gate-nomatch *slot_x_mac*
 
-[strategy sat]
-use sat
-depth 3
+# k-induction through sby, as the base case of the sat strategy has no model once a partition
+# holds a register without an initial value
+[strategy sby]
+use sby
