@@ -25,6 +25,20 @@ gate-nomatch *slot_a_re*
 gate-nomatch *u_ram_a.rd_addr*
 gate-nomatch *u_ram_a.rd_en*
 
-[strategy sat]
-use sat
-depth 3
+# Each bit of the RAM data makes a partition of its own, and one sby run per bit would not finish
+# within the time-out, so the data bits of each RAM are merged into one partition.
+[partition *]
+merge /^(g_slot\[0\]\.u_ram_a\.(rd|wr)_data|slot_a_data\[0\])$/
+merge /^(g_slot\[0\]\.u_ram_x\.(rd|wr)_data|slot_x_data\[0\])$/
+merge /^(g_slot\[1\]\.u_ram_a\.(rd|wr)_data|slot_a_data\[1\])$/
+merge /^(g_slot\[1\]\.u_ram_x\.(rd|wr)_data|slot_x_data\[1\])$/
+merge /^(g_slot\[2\]\.u_ram_a\.(rd|wr)_data|slot_a_data\[2\])$/
+merge /^(g_slot\[2\]\.u_ram_x\.(rd|wr)_data|slot_x_data\[2\])$/
+merge /^(g_slot\[3\]\.u_ram_a\.(rd|wr)_data|slot_a_data\[3\])$/
+merge /^(g_slot\[3\]\.u_ram_x\.(rd|wr)_data|slot_x_data\[3\])$/
+merge /^(col|g_slot\[[0-9]\]\.owner)$/
+
+# k-induction through sby, as the base case of the sat strategy has no model once a partition
+# holds a register without an initial value
+[strategy sby]
+use sby
