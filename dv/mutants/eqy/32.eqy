@@ -17,6 +17,17 @@ opt_clean
 gold-nomatch *chol_retire*
 gate-nomatch *chol_retire*
 
-[strategy sat]
-use sat
-depth 3
+# Each bit of the engines' sums and the diagonal rows makes a partition of its own, and one sby run
+# per bit would not finish within the time-out, so these are merged by net.
+[partition *]
+merge /^(chol_eng_sum0|g_engine\[0\]\.engine_sum)$/
+merge /^g_engine\[[12]\]\.engine_sum$/
+merge /^g_diag\[0\]\.(diag_row|lane)$/
+merge /^g_diag\[1\]\.(diag_row|lane)$/
+merge /^g_diag\[2\]\.(diag_row|lane)$/
+merge /^(chol_eng_ld_diag|scan)$/
+
+# k-induction through sby, as the base case of the sat strategy has no model once a partition
+# holds a register without an initial value
+[strategy sby]
+use sby
