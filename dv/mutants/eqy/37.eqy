@@ -10,5 +10,7 @@ prep -top wrap_dma_load
 memory_map
 opt_clean
 
-[strategy simple]
-use sat
+# k-induction through sby, as the base case of the sat strategy has no model once a partition
+# holds a register without an initial value
+[strategy sby]
+use sby
