@@ -18,5 +18,7 @@ gate-nomatch /(drained_q|drain_mask|drain_wdata|job_l_fit|g_seen\..*)/
 gold-nomatch /u_drain\.(?!(drn_full|drn_row|drn_group|drn_shift|drn_slot|drn_bank|drn_row_s1|drn_shift_s1|mac_bank_busy|mac_memw_req|mac_memw_we|mac_memw_region|mac_memw_buf|mac_memw_col|mac_memw_major|mac_memw_minor|mac_hv_rows)$).*/
 gate-nomatch /u_drain\.(?!(drn_full|drn_row|drn_group|drn_shift|drn_slot|drn_bank|drn_row_s1|drn_shift_s1|mac_bank_busy|mac_memw_req|mac_memw_we|mac_memw_region|mac_memw_buf|mac_memw_col|mac_memw_major|mac_memw_minor|mac_hv_rows)$).*/
 
-[strategy simple]
-use sat
+# k-induction through sby, as the base case of the sat strategy has no model once a partition
+# holds a register without an initial value
+[strategy sby]
+use sby
