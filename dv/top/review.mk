@@ -1,6 +1,8 @@
-TOP_TESTS += test-review test-review-case1 test-review-case2 test-review-latency
+TOP_TESTS += test-review test-review-case1 test-review-case2 test-review-latency test-review-util \
+  test-review-util-small
 
-REVIEW_TARGETS := test-review test-review-case1 test-review-case2 test-review-latency
+REVIEW_TARGETS := test-review test-review-case1 test-review-case2 test-review-latency test-review-util \
+  test-review-util-small
 
 .PHONY: $(REVIEW_TARGETS)
 
@@ -12,6 +14,10 @@ test-review: export COCOTB_TEST_FILTER = test_(case3|case13|case14|case15|single
 test-review-case1: export COCOTB_TEST_FILTER = test_case1_unit_budget
 test-review-case2: export COCOTB_TEST_FILTER = test_case2_large_budget
 test-review-latency: export COCOTB_TEST_FILTER = test_latency_full_size
+test-review-util test-review-util-small: export COCOTB_TEST_FILTER = test_hv_utilization
 
-test-review test-review-case1 test-review-case2 test-review-latency: test-%:
+test-review test-review-case1 test-review-case2 test-review-latency test-review-util: test-%:
 	$(call sim_cocotb,$(ROOT)/build/$*,ust_top,-F $(ROOT)/dv/sim_large.f,test_review,$(TOP_PYTHONPATH))
+
+test-review-util-small:
+	$(call sim_cocotb,$(ROOT)/build/review-util-small,ust_top,-F $(ROOT)/dv/sim_small.f,test_review,$(TOP_PYTHONPATH))

@@ -11,11 +11,12 @@ import bf
 import ust_job as uj
 import ust_model as um
 from ust_bench import (
-    Bench, ID_VALUE, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN, REG_IRQ_STATUS,
-    REG_QLEVEL, REG_STATUS, bit,
+    Bench, ID_VALUE, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN,
+    REG_IRQ_STATUS, REG_QLEVEL, REG_STATUS, bit,
 )
 
 LATENCY_TARGET = 32_000
+UTIL_TARGET = 0.75
 FULL_JOB_WATCHDOG = 400_000
 STOP_BITS = um.BIT_NONMONOTONE | um.BIT_CONVERGED | um.BIT_SEARCH_FAIL
 RTL_DIR = Path(__file__).resolve().parents[2] / "rtl"
@@ -445,4 +446,78 @@ async def test_latency_full_size(dut):
     status, _, _, count = struct.unpack("<4I", bench.ram.read(job.rec_addr, 16))
     assert count == 4 and not status & STOP_BITS, f"job stopped early: status {status:#010x}, n {count}"
     assert latency <= LATENCY_TARGET, f"latency {latency} cycles, target {LATENCY_TARGET}"
+    bench.assert_clean()
+
+
+# HV and user tail cycles of each iteration within [first, last), keyed by iteration
+def phase_by_iteration(phases, first, last, name):
+    counts = {}
+    for cycle in range(first, last):
+        label = phases.labels.get(cycle)
+        if label == name:
+            counts[0] = counts.get(0, 0) + 1
+        elif isinstance(label, tuple) and label[1] == name:
+            counts[label[0]] = counts.get(label[0], 0) + 1
+    return counts
+
+
+async def hv_utilization(bench, lanes, m, users, iters, seed):
+    job = uj.random_job(np.random.default_rng(seed), m, users, snr_db=10.0, iters=iters, rounds=6,
+                        tag=tag_of(bench, 7), base=bench.slot())
+    rows = sum(n for n, _ in users)
+    layers = sum(d for _, d in users)
+    bench.ram.written.clear()
+    expected = bench.load(job)
+
+    times = PortTimes(bench)
+    phases = Phases(bench)
+    times.start()
+    phases.start()
+    pushed = await bench.push_all([job])
+    failures = await bench.finish([job], [expected], pushed, limit=FULL_JOB_WATCHDOG)
+    times.stop()
+    phases.stop()
+    assert times.ar and times.b, "no read or no write response seen on the memory port"
+    bench.log.info("M = %d, K = %d, N = %d, L = %d, %d iterations", m, len(users), rows, layers, iters)
+    phases.report(times.ar[0], times.b[-1], bench.log)
+    report(failures)
+
+    # a job stopped early would leave iterations without an HV phase
+    status, _, _, count = struct.unpack("<4I", bench.ram.read(job.rec_addr, 16))
+    assert count == iters and not status & STOP_BITS, f"job stopped early: status {status:#010x}, n {count}"
+
+    hv = phase_by_iteration(phases, times.ar[0], times.b[-1], "HV")
+    tail = phase_by_iteration(phases, times.ar[0], times.b[-1], "user tail")
+    assert len(hv) == iters, f"HV phases seen in iterations {sorted(hv)}, expected {iters}"
+    macs = rows * layers * m
+    figures = {}
+    for iteration in sorted(hv):
+        utilization = macs / (lanes * hv[iteration])
+        figures[iteration] = utilization
+        bench.log.info("M = %d iteration %d: HV %d cycles for %d complex MACs on %d lanes, utilization %.1f%%"
+                       " (target %.0f%%), user tail %d cycles, %.1f%% over HV and tail", m, iteration,
+                       hv[iteration], macs, lanes, 100 * utilization, 100 * UTIL_TARGET, tail.get(iteration, 0),
+                       100 * macs / (lanes * (hv[iteration] + tail.get(iteration, 0))))
+    return figures
+
+
+# HV utilization in whole jobs of K_max users of 4 rows and one stream each, at M = 32 and at the
+# build's M_max
+@cocotb.test()
+async def test_hv_utilization(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    build = bench.build
+    lanes = (await bench.read_ok(REG_BUILD2)) & 0xFF
+    assert lanes == build.lanes, f"BUILD2 gives {lanes} lanes, the {build.name} build has {build.lanes}"
+
+    users = [(4, 1)] * build.k_max
+    misses = []
+    sizes = [32] if build.m_max == 32 else [32, build.m_max]
+    for m in sizes:
+        figures = await hv_utilization(bench, lanes, m, users, 2, 700 + m)
+        for iteration, utilization in figures.items():
+            if utilization < UTIL_TARGET:
+                misses.append(f"M = {m} iteration {iteration}: {100 * utilization:.1f}%")
+    assert not misses, f"HV utilization below {100 * UTIL_TARGET:.0f}%: " + ", ".join(misses)
     bench.assert_clean()
