@@ -518,6 +518,14 @@ Performance
    * - cycles of one solver probe
      - ``test_chol.test_cycles``
      - not measured
+   * - HV utilization of at least 75% in a whole job of K_max users of 4 rows and one stream,
+       at M = 32 and at M_max, in each of two iterations. It is the N L M complex products of
+       HV over the lane count times the cycles of the HV phase, which is counted from the
+       sequencer's state as in the latency breakdown and excludes the user tail. The tail is
+       logged.
+     - ``test_review.test_hv_utilization`` (``make test-review-util`` and
+       ``make test-review-util-small``)
+     - not measured
 
 Accuracy campaign
 -----------------
@@ -601,8 +609,10 @@ figures.
        ``test_closure.test_start_v_by_guard``, ``test_review.test_case15_equal_rows``
      - unit rules and a top-level job in which the guard and the convergence test are both due
    * - 7
-     - ``test_user.test_pace``, ``test_review.test_latency_full_size``
-     - the pace of ``ust_user`` and the latency. The HV utilization at M = 32 is not covered yet.
+     - ``test_user.test_pace``, ``test_review.test_latency_full_size``,
+       ``test_review.test_hv_utilization``
+     - the pace of ``ust_user``, the latency, and the HV utilization of whole jobs at M = 32,
+       with the user tail after each HV phase logged beside it
    * - 8
      - ``test_top.test_reset_mid_job``, ``test_system.test_reset_in_traffic`` (reset on an R beat
        and on a W beat that is not the last of its burst), ``test_review.test_reset_during_search``
