@@ -527,8 +527,11 @@ float64 by the sum-rate of the MMSE receivers and set against a textbook float64
 (``dv/model/wmmse_ref.py``) from the same start V, with the same iteration count and rounds and
 no stopping rules. A job counts when its sum-rate is within 2% of the reference, and the
 requirement is 95% of the 200. Every miss is printed as a list, together with the worst
-deviation and the power range over the jobs that ended with mu > 0. The power bound and the
-0.97 P floor are checked on every job, and a job that breaks either fails the run.
+deviation and the power range over the jobs that ended with mu > 0. Each miss carries its status
+word decoded into the stopping rule (NONMONOTONE, CONVERGED, SEARCH_FAIL or the iteration limit)
+and the flags MU0_INFEASIBLE, NUMERIC and START_V, and the misses are counted by stopping rule,
+by round count and by MU0_INFEASIBLE. The power bound and the 0.97 P floor are checked on every
+job, and a job that breaks either fails the run.
 
 Configurations are drawn by ``dv/accuracy/accuracy_cases.py`` from one fixed master seed
 (0x55a7c3) and the job's index, so the set is the same on every run. The master seed was set

@@ -1,11 +1,34 @@
 import argparse
 import json
 import sys
+from collections import Counter
 
+import ust_model as um
 from accuracy_cases import MASTER_SEED
 
 TOLERANCE = 0.02
 PASS_RATE = 0.95
+
+STOPS = (
+    (um.BIT_NONMONOTONE, "NONMONOTONE"),
+    (um.BIT_CONVERGED, "CONVERGED"),
+    (um.BIT_SEARCH_FAIL, "SEARCH_FAIL"),
+)
+FLAGS = (
+    (um.BIT_MU0_INFEASIBLE, "MU0_INFEASIBLE"),
+    (um.BIT_NUMERIC, "NUMERIC"),
+    (um.BIT_START_V, "START_V"),
+)
+
+
+# stopping rule of a completed job, the iteration limit when no stop bit is set
+def stop_of(status):
+    return next((name for bit, name in STOPS if status & bit), "limit")
+
+
+def decode(status):
+    names = [stop_of(status)] + [name for bit, name in FLAGS if status & bit]
+    return ", ".join(names)
 
 
 def main():
@@ -26,6 +49,7 @@ def main():
     missing = [seed for seed in range(args.jobs) if seed not in by_seed]
 
     misses = []
+    miss_rows = []
     model_diffs = []
     for seed in sorted(by_seed):
         row = by_seed[seed]
@@ -38,7 +62,9 @@ def main():
             misses.append(f"{label}: {row['error']}")
         elif abs(row["deviation"]) > TOLERANCE:
             misses.append(f"{label}: WSR {row['wsr_block']:.5g}, reference {row['wsr_ref']:.5g} "
-                          f"({100.0 * row['deviation']:+.2f}%), status {row['status']:#010x}")
+                          f"({100.0 * row['deviation']:+.2f}%), status {row['status']:#010x} "
+                          f"({decode(row['status'])})")
+            miss_rows.append(row)
 
     rated = len(by_seed)
     passed = rated - len(misses)
@@ -47,6 +73,16 @@ def main():
         print("accuracy: misses (emitted V rated in float64 against the reference WMMSE)")
         for line in misses:
             print("  " + line)
+        if miss_rows:
+            stops = Counter(stop_of(row["status"]) for row in miss_rows)
+            rounds = Counter(row["rounds"] for row in miss_rows)
+            mu0 = sum(1 for row in miss_rows if row["status"] & um.BIT_MU0_INFEASIBLE)
+            mu0_all = sum(1 for row in by_seed.values() if row["status"] & um.BIT_MU0_INFEASIBLE)
+            by_stop = ", ".join(f"{name} {n}" for name, n in sorted(stops.items()))
+            by_rounds = ", ".join(f"R = {r}: {n}" for r, n in sorted(rounds.items()))
+            print(f"accuracy: rated misses by stop: {by_stop}; by rounds: {by_rounds}")
+            print(f"accuracy: MU0_INFEASIBLE in {mu0} of {len(miss_rows)} rated misses "
+                  f"and {mu0_all} of {rated} jobs")
     if model_diffs:
         print(f"accuracy: {len(model_diffs)} job(s) differ from the reference model beyond its tolerances")
         for line in model_diffs:
