@@ -27,7 +27,7 @@ Testbenches
      - large and small (coverage: small)
    * - ``test_review``
      - ``ust_top``
-     - large (not in the coverage run)
+     - large, and small for ``test_hv_utilization`` (not in the coverage run)
    * - ``test_closure``
      - ``ust_top``
      - large, and small for all but the two store tests (coverage: small)
