@@ -8,7 +8,8 @@ compare every completion, record and emitted precoder with the reference model o
 specification run in float64, within the bounds given in its section Verification tolerances.
 SystemVerilog checkers are bound into the units and stop the simulation on a protocol or
 invariant violation. Every testbench runs in the simulator for regression, and all but
-``test_review`` and the two store tests of ``test_closure`` also run in Verilator for coverage.
+``test_review``, ``test_order``, ``test_chol_review``, ``test_chol_timing`` and the two store tests
+of ``test_closure`` also run in Verilator for coverage.
 
 Testbenches
 -----------
@@ -31,6 +32,9 @@ Testbenches
    * - ``test_closure``
      - ``ust_top``
      - large, and small for all but the two store tests (coverage: small)
+   * - ``test_order``
+     - ``ust_top``
+     - large (not in the coverage run)
    * - ``test_cover_top``
      - ``ust_top``
      - small (coverage run only)
@@ -60,6 +64,9 @@ Testbenches
      - large and small
    * - ``test_chol_review``
      - ``ust_chol``, slot storage from random state
+     - large and small (not in the coverage run)
+   * - ``test_chol_timing``
+     - ``ust_chol``
      - large and small (not in the coverage run)
    * - ``test_lib``
      - arithmetic library
@@ -131,9 +138,10 @@ cover point not hit is printed as a miss. The exclusions are listed in
 
 Cover points are of three kinds. An RTL point is the innermost coverage point that holds one
 named source line, for example the arm that sets ``NONMONOTONE`` in the sequencer. Only clocked
-arms are used, because an arm of combinational logic is also taken while no job needs it. A status point counts the top-level
-completions whose status word matches a mask. A test point is a directed test whose assertions
-can only pass when the case occurred, and it is hit when that test passed.
+arms are used, because an arm of combinational logic is also taken while no job needs it. A
+status point counts the top-level completions whose status word matches a mask. A test point is
+a directed test whose assertions can only pass when the case occurred, and it is hit when that
+test passed.
 
 Mutants
 -------
@@ -143,20 +151,18 @@ The mutants are deliberate test bugs: 30 one-line faults drawn once with ``shuf`
 text, the make target that must catch them and their status. The first draw left 14 of the 30
 in control logic, so a later draw (``mutants.py draw --control 2 lib mac pwr ctl dma``, on a
 seed of its own) added two rows on control lines, drawn in one ``shuf`` over the lines of those
-units. ``make mutants`` applies each row
-of a unit listed in ``dv/mutants/ci_units.txt`` to its own copy of the tree under
-``build/mutants`` and runs that target, which must fail. At most two rows are waived, each with
-its reason. An open row is a known survivor.
+units. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
+own copy of the tree under ``build/mutants`` and runs that target, which must fail. At most two
+rows are waived, each with its reason. An open row is a known survivor.
 
 A row whose fault no test can see is proved equivalent with eqy instead.
 ``dv/mutants/mutants.py prove ID`` runs ``dv/mutants/eqy/ID.eqy`` on a copy of the RTL and a
-mutated copy, and ``make mutants`` runs the proof again for every such row, so that an edit of
-the unit cannot leave a stale proof behind. The proof covers the outputs of the smallest module
-that encloses the fault. That module sits in a proof wrapper (``dv/mutants/eqy``) which holds
-the assumptions that the design meets at its ports. The wrapper replaces an input that breaks one
-with an input that meets it, so the proof covers every input sequence that meets them. Only the
-ports and the named registers are matched between the copies, so every partition that the fault
-reaches also holds the wrapper's assumption.
+mutated copy, by k-induction through the SymbiYosys strategy. ``make mutants`` checks that every
+proved row still names its line and a committed job, and ``make mutants-prove`` runs the proofs
+again, which takes minutes a row and stays outside CI. A proof covers the outputs of a module that
+encloses the fault. Where the design holds an assumption at that module's ports, a proof wrapper
+in ``dv/mutants/eqy`` drops or replaces every input that breaks it, so the proof covers every
+input sequence that meets it.
 
 .. list-table::
    :header-rows: 1
@@ -165,26 +171,55 @@ reaches also holds the wrapper's assumption.
      - module and build
      - assumption at its ports
      - outputs compared
+     - result
    * - 5
      - ``ust_mem_region``, GRAM region of the large build
      - every enabled lane b addresses an element (r, c) with r < L_max, c < L_max and
        r + c = b, as ``bank_ok`` of ``ust_mem_addr`` gives, and the second read port is tied
        off as in ``ust_mem``
-     - ``rd0_data`` (``rd1_data`` is a constant zero for this storage kind)
+     - ``rd0_data``, on the lanes read in the cycle before
+     - proved
+   * - 30, 31
+     - ``ust_chol_slots`` (31 with its RAMs flattened in), on a build of four rows
+     - none
+     - all
+     - proved
+   * - 32
+     - ``ust_chol`` of the large build, with the blocks below it kept as black boxes
+     - none
+     - all
+     - proved
    * - 12
      - ``ust_mac_drain``, large build
      - ``ctl_job_l`` is at most L_max in the cycle after a drain step (``mac_drn_valid`` high
        and ``mac_drain_init`` low), because the array runs only for a job that passed validation
      - all, with ``mac_memw_wdata`` compared on the lanes that ``mac_memw_mask`` writes
+     - open. The base case fails from a start state that reset excludes, because the job has
+       no reset and its assumption does not cover the first cycle.
+   * - 37
+     - ``ust_dma`` of the large build
+     - none
+     - all, with the load's write data compared on the lanes that its mask writes
+     - open. The job matches the data register of ``ust_dma_load`` by name, and the mutant
+       changes lanes of it that the mask does not write.
 
-Without its assumption each job leaves unproved the partition that holds the fault (the read
-register of bank 16 for row 5, the write data of lane 16 for row 12), so neither proof holds
-vacuously. Each proof covers the large build only. The facts below carry it to the design and were read
-in the RTL, not proved. The GRAM region of the large build is the only region of either build
-with the diagonal layout, and no other region uses the line that row 5 changes. ``ust_mem`` and
-``ust_mac_power`` use only the lanes of ``mac_memw_wdata`` whose mask bit is set. In the small
-build L_max equals the lane count, so the next line of ``ust_mac_drain`` overwrites every bit
-that row 12 changes.
+Each proof holds for the build it ran on. The facts that carry it to both builds were read in the
+RTL, not proved. The GRAM region of the large build is the only region of either build with the
+diagonal layout, and no other region uses the line that row 5 changes. Rows 30 and 31 change the
+read address of a slot that no probe owns, whose read enable is then low, and row 32 the default
+pick of a finished probe, which every finish overwrites and which is used only with the retire
+condition. Neither depends on the build constants.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on units of the small build. The queue
+and the completion FIFO, the register port and sequencer of ``ust_ctl`` (push refusal, levels,
+order of descriptors and completions) and the burst generator of ``ust_dma`` (burst shape,
+coverage of a command, progress under a fair memory) are proved by induction. The whole
+``ust_dma`` is proved only to depths 21, 18 and 18 (reads, writes and both streams at once), and
+the slot ownership of ``ust_mac`` to depth 34. ``dv/formal/README.rst`` lists every property with
+its constraints, its planted faults and what the proofs leave out.
 
 Test plan
 ---------
@@ -218,7 +253,8 @@ Registers and queue
        check that writes with AW first, with W first and with both together all occurred)
      - not measured
    * - push refused when the queue holds 32 entries or the address is misaligned, ``ERROR`` bits
-     - ``test_top.test_refused_pushes``, ``test_ctl.test_push_refused``
+     - ``test_top.test_refused_pushes``, ``test_system.test_full_queue``,
+       ``test_ctl.test_push_refused``
      - ``push_refused``, ``top_refused_pushes``
    * - push in the cycle the sequencer takes an entry from a full queue is refused
      - ``test_ctl.test_push_pop_collision``
@@ -337,6 +373,12 @@ Memory port
    * - descriptor and H reads beside V stores and records, with and without backpressure
      - ``test_dma.test_streams_together``, ``test_ctl.test_prefetch``
      - not measured
+   * - reads in job order, a warm-start V read after every write response of every earlier job,
+       and the bursts of each read against its footprint
+     - ``test_order.test_reads_in_order_late_push``, ``test_order.test_reads_in_order_early_push``,
+       ``test_order.test_warm_start_from_previous_output`` (large build only),
+       ``test_dma.test_read_footprint``
+     - not measured
    * - a V store, its record and its responses finish while every R beat of an H read is held
        back, and the store keeps its bound of S + 16 cycles beside stalled and streaming reads
      - ``test_dma.test_store_beside_stalled_read``
@@ -412,6 +454,13 @@ Algorithm
    * - mixed N_k and d_k, users stacked in order
      - ``test_top.test_mixed_jobs``, ``test_user.test_mixed_users``, ``test_mac.test_g_mixed_users``
      - ``top_ok``
+   * - a single-antenna user beside two-stream users in one job
+     - ``test_review.test_single_antenna_beside_two_stream``, ``test_review.test_case3_mixed``
+       (large build only)
+     - not measured
+   * - layers equal to M, with a matched-filter and a warm start
+     - ``test_top.test_corner_jobs``
+     - not measured
    * - non-positive pivot of R'_k replaced by sigma_k^2, ``NUMERIC``
      - ``test_user.test_numeric_pivot``, ``test_closure.test_numeric_pivot`` (the squares of the
        interference on a user's first row flush to zero, so its second pivot is near
@@ -441,8 +490,8 @@ Algorithm
      - ``search_hi_tangent``
    * - probe 0 fails a pivot: lower bound from the smallest diagonal, raised upper bound,
        ``MU0_INFEASIBLE``
-     - ``test_pwr.test_identical_channels``, ``test_top.test_corner_jobs``,
-       ``test_chol.test_pivot_fail``
+     - ``test_pwr.test_identical_channels``, ``test_top.test_corner_jobs`` (two users with
+       identical channels), ``test_chol.test_pivot_fail``
      - ``search_hi_raised``, ``mu0_infeasible_flag``, ``top_mu0_infeasible``
    * - lower bound clamped to the upper bound
      - ``test_pwr.test_clamp_lower_bound``
@@ -505,7 +554,9 @@ Performance
      - test
      - cover point
    * - latency of 32,000 cycles for the stated large-build job
-     - ``test_review.test_latency_full_size`` (large build only)
+     - ``test_review.test_latency_full_size`` (large build only), counted from the first AR of
+       the descriptor read, which the DMA issues a few cycles after the sequencer takes the entry,
+       to the last B
      - not measured here
    * - cycles of that job by phase and iteration, taken from the states of the sequencer and of
        ``ust_pwr``, which must add up to the latency
@@ -517,6 +568,10 @@ Performance
      - not measured
    * - cycles of one solver probe
      - ``test_chol.test_cycles``
+     - not measured
+   * - HV array utilization of at least 75% at each build's full size, counted from the op's
+       first read to its last write
+     - ``test_mac.test_hv_full_size``
      - not measured
 
 Accuracy campaign
@@ -598,7 +653,7 @@ figures.
      - unit tests. The cycles of a round are printed and compared with the plan.
    * - 6
      - ``test_user.test_guard_and_convergence``, ``test_ctl.test_stop_rules``,
-       ``test_closure.test_start_v_by_guard``, ``test_review.test_case15_equal_rows``
+       ``test_closure.test_start_v_by_guard``
      - unit rules and a top-level job in which the guard and the convergence test are both due
    * - 7
      - ``test_user.test_pace``, ``test_review.test_latency_full_size``
