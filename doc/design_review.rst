@@ -51,7 +51,7 @@ large build), unit tests by the unit's make target and test.
      - A pivot at or below 2^-14 of its row's starting diagonal is a failure. The lower bound
        after a failure is taken from the small diagonals (row 13 below).
      - ``test_top.test_corner_jobs`` (identical channels against the model); ``test-chol``
-       near-singular systems
+       ``test_pivot_fail`` and ``test_zero_row``
    * - 5
      - The solver storage is 1R1W per slot, but a row update read both its target row and the
        pivot row, so two operations a cycle needed four reads and a round took about 591 cycles.
@@ -66,7 +66,7 @@ large build), unit tests by the unit's make target and test.
      - medium
      - The guard is tested first, and convergence only when the guard passes.
      - ``test-user`` ``test_guard_and_convergence`` with falls just outside and inside 2^-10;
-       ``test-ctl`` stopping rules; ``test_closure.test_start_v_by_guard`` (a guard stop with the
+       ``test-ctl`` ``test_stop_rules``; ``test_closure.test_start_v_by_guard`` (a guard stop with the
        threshold at 0 and at 2^-7, where convergence would also fire)
    * - 7
      - ust_user at one user per 128 cycles leaves a tail of at least 256 cycles after HV, and at
@@ -90,14 +90,14 @@ large build), unit tests by the unit's make target and test.
      - medium
      - A misaligned push is refused with SLVERR. A misaligned record address retires through
        the completion FIFO only, with its own reason.
-     - ``test-ctl`` refused pushes and every reject reason followed by a good job;
-       ``test_top.test_refused_pushes`` and ``test_top.test_rejects_then_good``
+     - ``test-ctl`` ``test_push_refused`` and ``test_rejects`` (every reject reason followed by
+       a good job); ``test_top.test_refused_pushes`` and ``test_top.test_rejects_then_good``
    * - 10
      - M = 4, L = 1 in the large build: V is 16 bytes, and a full-strobe beat writes past it.
      - medium
      - Write strobes cover exactly the bytes of V and of the record.
-     - ``test-dma`` store footprint over every M from 4 to M_max and L from 1 to L_max;
-       the footprint check of every top-level job
+     - ``test-dma`` ``test_store_v`` (the store footprint at every M from 4 to M_max with every
+       L from 1 to L_max); the footprint check of every top-level job
    * - 11
      - The bracket width after six rounds was quoted as under 0.6%, where the pattern is linear
        in the mantissa within an octave and the true figure is about 0.75%.
