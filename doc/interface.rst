@@ -112,8 +112,9 @@ Registers
 All registers are 32 bits wide at 4-byte aligned addresses, decoded from address bits [11:2], so
 an unaligned address reaches the register of its word. Writes with a partial ``wstrb`` write only
 the enabled bytes. A write of ``PUSH`` takes the bytes whose strobe is off as zero, and one with no
-strobe at all does nothing and answers OKAY. Reads and writes of addresses not listed answer SLVERR and change nothing.
-Writes to read-only registers are ignored and answer OKAY. A read of ``PUSH`` returns zero.
+strobe at all does nothing and answers OKAY. Reads and writes of addresses not listed answer
+SLVERR and change nothing. Writes to read-only registers are ignored and answer OKAY. A read of
+``PUSH`` returns zero.
 
 .. list-table::
    :header-rows: 1
@@ -192,18 +193,27 @@ Writes to read-only registers are ignored and answer OKAY. A read of ``PUSH`` re
 
 ``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_EN`` are both set.
 
-Where requests meet on one register the outcome is fixed:
+The register port takes one write and one read at a time, and AW and W may arrive in either order
+or together. A write acts in the cycle after the later of its AW and W handshakes, and a read in
+the cycle after its AR handshake. Where requests meet on one register in that cycle the outcome
+is fixed:
 
-- The register port takes one write and one read at a time. AW and W may arrive in either order
-  or together. A read and a write accepted in the same cycle act in the order write, then read,
-  only for ``IRQ_STATUS`` and ``ERROR``; for every other register they touch different state.
+- A read and a write of ``IRQ_STATUS`` or ``ERROR`` act in the order write, then read.
 - A hardware event that sets a bit of ``IRQ_STATUS`` or ``ERROR`` in the same cycle as a write of
-  one to that bit leaves the bit set.
-- A push accepted in the cycle in which the sequencer takes an entry is refused if the queue held
-  32 entries before that cycle.
+  one to that bit leaves the bit set. A read of ``IRQ_STATUS`` in the cycle in which a completion
+  sets its bit returns the value before the set.
+- A read of ``STATUS``, ``QLEVEL``, ``COMP_STATUS`` or ``COMP_POP`` shows the queue and the
+  completion FIFO as they were before the pushes, takes and completions of its cycle.
+- A push in the cycle in which the sequencer takes an entry is refused if the queue held 32
+  entries before that cycle.
+- A write that clears ``ENABLE`` in the cycle in which the sequencer takes an entry does not stop
+  that entry, which runs as a job in flight.
 - A read of ``COMP_POP`` in the cycle in which a completion is added to an empty FIFO returns
   not valid. The new completion is seen by the next read.
-- Software reads ``COMP_STATUS`` and then ``COMP_POP`` to take one completion whole.
+- Only a ``COMP_POP`` read removes a completion. Software that reads ``COMP_STATUS`` while
+  ``STATUS[3]`` shows a completion waiting, and then ``COMP_POP``, takes that completion whole. A
+  ``COMP_STATUS`` read of an empty FIFO returns zero, which is also the status word of a job that
+  completed OK with no status bit set.
 
 The completion FIFO holds 32 entries. When it is full the sequencer waits before it retires the
 next job, so no completion is ever lost.
