@@ -66,8 +66,8 @@ large build), unit tests by the unit's make target and test.
      - medium
      - The guard is tested first, and convergence only when the guard passes.
      - ``test-user`` ``test_guard_and_convergence`` with falls just outside and inside 2^-10;
-       ``test-ctl`` ``test_stop_rules``; ``test_closure.test_start_v_by_guard`` (a guard stop with the
-       threshold at 0 and at 2^-7, where convergence would also fire)
+       ``test-ctl`` ``test_stop_rules``; ``test_closure.test_start_v_by_guard`` (a guard stop with
+       the threshold at 0 and at 2^-7, where convergence would also fire)
    * - 7
      - ust_user at one user per 128 cycles leaves a tail of at least 256 cycles after HV, and at
        M = 32 the array idles half the time.

@@ -263,6 +263,11 @@ Registers and queue
        in one cycle act write first for ``IRQ_STATUS`` and ``ERROR``
      - ``test_ctl.test_w1c_collision``
      - ``w1c_collision``
+   * - a read of ``IRQ_STATUS`` in the cycle a completion sets it, a read of ``STATUS`` or
+       ``QLEVEL`` in the cycle of a push or a take, and ``ENABLE`` cleared in the cycle the
+       sequencer takes an entry
+     - none
+     - not tested
    * - ``COMP_POP`` read in the cycle a completion enters an empty FIFO returns not valid
      - ``test_ctl.test_comp_pop_race``
      - ``comp_pop_race``
@@ -513,9 +518,9 @@ Algorithm
    * - A near both ends of the wide range (2^-70 and 2^70 scale, diagonals near 2^126), where
        the products conj(a_ki) a_kj leave the wide range, and the infeasibility rule when such a
        product overflows but pivots pass and norms are finite
-     - ``test_chol_review.test_range_tiny_identical``, ``test_chol_review.test_range_tiny_correlated``,
-       ``test_chol_review.test_range_large_b``, ``test_chol_review.test_range_top_diagonal``,
-       ``test_chol_review.test_infeasible_rule``
+     - ``test_chol_review.test_range_tiny_identical``,
+       ``test_chol_review.test_range_tiny_correlated``, ``test_chol_review.test_range_large_b``,
+       ``test_chol_review.test_range_top_diagonal``, ``test_chol_review.test_infeasible_rule``
      - not measured
    * - zero row of G, singular B
      - ``test_chol.test_zero_row``, ``test_chol.test_pivot_fail``,
