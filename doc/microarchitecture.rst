@@ -136,7 +136,9 @@ every other:
 - GRAM reads G through ``mac_mema`` and ``mac_mems`` at once (G sits behind ``ust_ram_2r1w``).
 - HV writes HVS through ``mac_memw`` while ``ust_user`` reads the rows already complete.
 
-Regions over 4,096 bits sit in SRAM macros behind ``ust_ram_1p`` (H) and the rest in flops.
+The banks of H, each over 4,096 bits, sit in SRAM macros behind ``ust_ram_1p``. The banks of the
+other regions are smaller and sit in flops, behind ``ust_ram_2r1w`` for G and ``ust_ram_1r1w``
+for the rest.
 
 A request is mapped to bank coordinates in its own cycle. An H bank hands them to its macro,
 which registers them. A flop bank registers its read address and selects the word after that
@@ -216,8 +218,8 @@ Lane array
 ``ust_mac`` runs one op at a time, started by ``ctl_mac_start`` with ``ctl_mac_op``,
 ``ctl_mac_hbuf``, ``ctl_mac_vbuf`` and ``ctl_mac_scale``. ``ctl_mac_vbuf`` names the V buffer
 that HV reads or that MF, VX, SCALE and RESCALE write. ``mac_done`` pulses after the op's last
-write has been issued, and for MF, VX and SCALE after ``mac_pv`` is summed as well. ``mac_pv`` is the
-power of the V written by MF, VX and SCALE, summed in the wide format from the fp24 values as
+write has been issued, and for MF, VX and SCALE after ``mac_pv`` is summed as well. ``mac_pv`` is
+the power of the V written by MF, VX and SCALE, summed in the wide format from the fp24 values as
 written, and keeps its value through the other ops. RESCALE writes what SCALE writes but sums no
 power, so it ends about 50 cycles earlier.
 ``mac_hv_rows`` counts the HV rows fully written to HVS since the HV op started, one cycle after
@@ -329,12 +331,12 @@ Solver and search
 -----------------
 
 ``ust_pwr`` starts a probe with ``pwr_chol_start``, ``pwr_chol_slot`` and ``pwr_chol_mu``, and
-``ust_chol`` samples L from ``ctl_job_l`` in the same cycle. ``ust_chol`` loads A = B + mu I from GRAM and D through ``chol_d_*``, factors, solves and
-pulses ``chol_done`` with these results. Up to three probes run at once, each on its own pivot
-unit, scaler and norm accumulators, and share the row units (two in the large build, one in the
-small build). One GRAM load serves every probe waiting with the same L. Probes may finish in
-another order than they started, and done pulses are at least two cycles apart. The job context
-must hold while probes are in flight.
+``ust_chol`` samples L from ``ctl_job_l`` in the same cycle. ``ust_chol`` loads A = B + mu I from
+GRAM and D through ``chol_d_*``, factors, solves and pulses ``chol_done`` with these results. Up to
+three probes run at once, each on its own pivot unit, scaler and norm accumulators, and share the
+row units (two in the large build, one in the small build). One GRAM load serves every probe waiting
+with the same L. Probes may finish in another order than they started, and done pulses are at least
+two cycles apart. The job context must hold while probes are in flight.
 
 .. list-table::
    :header-rows: 1
@@ -366,8 +368,8 @@ must hold while probes are in flight.
 
 ``chol_infeasible`` covers the solver's part of the infeasibility rule of the interface
 specification ("Multiplier search"), and ``ust_pwr`` adds a saturated p and ||Y||_F^2 > 2^16 P.
-When no pivot fails, ``chol_min_diag`` is the smallest diagonal element over all rows. The results hold from
-one ``chol_done`` to the next.
+When no pivot fails, ``chol_min_diag`` is the smallest diagonal element over all rows. The
+results hold from one ``chol_done`` to the next.
 
 ``pwr_x_slot`` names the incumbent, the slot holding the X of the probe at the bracket's upper
 end, and no probe is ever started into it. Before an incumbent exists it names slot 3, which
@@ -582,7 +584,8 @@ These rules hold the loop together:
 - The first op of step k + 1 is granted no earlier than the cycle before P_(k+1) lands, and
   only after every op of step k has been granted. When step k has more than 12 targets
   (L - 1 - k > 12) the step therefore takes L - 1 - k cycles instead of 12, because a probe
-  takes one grant a cycle. d_(k+1) still enters the pivot unit when it lands, so q_(k+1) is early for that op.
+  takes one grant a cycle. d_(k+1) still enters the pivot unit when it lands, so q_(k+1) is
+  early for that op.
 - The two vector registers and the two q registers alternate by step. The registers of step k
   are next written by P_(k+2) and q_(k+2). P_(k+2) lands at least 12 cycles after the first
   op of step k + 1, which comes after every op of step k, so every op of step k has taken its
@@ -636,19 +639,18 @@ Loads
 
 One load serves every probe that is waiting with the same L. Its L is that of the lowest-numbered
 waiting probe. The load begins three cycles after the first start, or as soon as no probe is free,
-so starts in the cycle of the first start and the two cycles after it join it. A later start, or
-one with another L, waits for the next load, which begins once this one has issued its last row.
-Unit 0 is reserved from the cycle a load begins until it has issued its last row. No probe is
-granted unit 0 then, and the probes of the load are granted nothing on either unit. It reads GRAM rows 0 to
-L - 1 in order, one a cycle, and D through ``chol_d_*`` beside them. Each row enters unit 0 at
-its fused multiply-subtract with the product forced to +0, so it passes unchanged, and every
-probe of the load adds its own mu to the diagonal lane in a complex adder of its own, whose sum
-waits one cycle to meet the 5-cycle fused multiply-subtract. A load row reaches unit 0's fused
-multiply-subtract 5 cycles sooner than an op granted in the same cycle, so a load row may go
-only when unit 0 had no grant 5 cycles before, and no probe of the load is granted an op while
-the load runs. Row 0's diagonal goes to the pivot unit of each probe of the load as d_0, and
-row 0 is P_0. The first op of step 0 therefore waits for the end of the load, about L / 2
-cycles after P_0 lands.
+so starts in the cycle of the first start and the two cycles after it join it. A later start, or one
+with another L, waits for the next load, which begins once this one has issued its last row. Unit 0
+is reserved from the cycle a load begins until it has issued its last row. No probe is granted unit
+0 then, and the probes of the load are granted nothing on either unit. It reads GRAM rows 0 to L - 1
+in order, one a cycle, and D through ``chol_d_*`` beside them. Each row enters unit 0 at its fused
+multiply-subtract with the product forced to +0, so it passes unchanged, and every probe of the load
+adds its own mu to the diagonal lane in a complex adder of its own, whose sum waits one cycle to
+meet the 5-cycle fused multiply-subtract. A load row reaches unit 0's fused multiply-subtract 5
+cycles sooner than an op granted in the same cycle, so a load row may go only when unit 0 had no
+grant 5 cycles before, and no probe of the load is granted an op while the load runs. Row 0's
+diagonal goes to the pivot unit of each probe of the load as d_0, and row 0 is P_0. The first op of
+step 0 therefore waits for the end of the load, about L / 2 cycles after P_0 lands.
 
 Back substitution
 ^^^^^^^^^^^^^^^^^
@@ -664,10 +666,10 @@ s = L - 1 the op is granted once S_(L-1) has left the scaler, and z_(L-1) comes 
 register. In the cycle S_(L-1) leaves the scaler, its Y part is loaded into the vector register
 of the parity of L - 1 as z_(L-1), and x_(L-1) = r_(L-1) z_(L-1) enters the scaler in the next
 cycle. At L = 1 the probe has no forward or back ops and no fetch: P_0 goes through the pivot
-unit, S_0 and then x_0 through the scaler, and the norms finish the probe. The step's vector is held in the vector register of the parity of s, as in the
-forward pass. Every op of step s is granted before
-the first op of step s - 1, so a step takes max(12, s) cycles. x_s = r_s z_s goes through the
-scaler the cycle after z_s lands and goes to the X norm.
+unit, S_0 and then x_0 through the scaler, and the norms finish the probe. The step's vector is
+held in the vector register of the parity of s, as in the forward pass. Every op of step s is
+granted before the first op of step s - 1, so a step takes max(12, s) cycles. x_s = r_s z_s goes
+through the scaler the cycle after z_s lands and goes to the X norm.
 
 The first op of a back step is not written to the slot. Its result is the finished z_(s-1), which
 lands in the vector register and becomes x_(s-1) in the scaler. Every other back op writes its
@@ -684,9 +686,9 @@ Forward ops never read the A array after the last pivot, so the fetch has the po
 Norms, completion and results
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-||D||_F^2 is summed as the load delivers and tr(B) a cycle behind it, ||Y||_F^2 from each scaled pivot row and
-||X||_F^2 from each x row. A probe finishes when every x row is written, every sum has drained
-and no write is pending. Finished probes retire one at a time through the result registers,
+||D||_F^2 is summed as the load delivers and tr(B) a cycle behind it, ||Y||_F^2 from each scaled
+pivot row and ||X||_F^2 from each x row. A probe finishes when every x row is written, every sum has
+drained and no write is pending. Finished probes retire one at a time through the result registers,
 and each done pulse is followed by a quiet cycle.
 
 ``chol_infeasible`` is set when a pivot fails its test or when ||Y||_F^2 or ||X||_F^2
@@ -706,8 +708,9 @@ a cycle ahead from A0, so that a landing row meets only the compare. For row 0, 
 the same test reduces to d_0 being zero, negative or saturated. The pivot unit evaluates d_k and
 its threshold side by side, each in a ``ust_fp_recip_rsqrt`` of its own, and the registered test
 picks the pair at the output. A failed pivot therefore takes r_k and q_k of the threshold, the
-probe's pivot-fail flag is set, and elimination goes on with that r_k and q_k. A threshold of +0 gives r_k = q_k = saturation, which the flag already covers. ``chol_min_diag`` is the smallest B[j, j] over rows 0 to the first failing row, or
-over all rows when none fails.
+probe's pivot-fail flag is set, and elimination goes on with that r_k and q_k. A threshold of +0
+gives r_k = q_k = saturation, which the flag already covers. ``chol_min_diag`` is the smallest
+B[j, j] over rows 0 to the first failing row, or over all rows when none fails.
 
 Reset
 ^^^^^
@@ -819,11 +822,10 @@ The two row units then carry 3 x 240 = 720 ops. While the steps are long (forwar
 and back steps 15 to 9, each with 9 or more ops) the three probes ask for more than two ops a
 cycle. Those 14 steps carry 3 x 168 = 504 ops on two units, so they stretch from about 180
 to about 252 cycles in all. The round is therefore about 440 + 2 + 72, about 515 cycles (520
-measured). At L = 8 with one row unit the three probes
-carry 3 x 56 = 168 ops against about 170 cycles of steps, and the round takes about 260 cycles.
-The small build's round test and its shared-load test each measure 269 cycles for starts in
-three successive cycles.
-The estimates follow from the rules above, and the measured figures come from the solver's
+measured). At L = 8 with one row unit the three probes carry 3 x 56 = 168 ops against about
+170 cycles of steps, and the round takes 265 to 267 cycles by this schedule. The small build's
+round test and its shared-load test each measure 269 cycles for starts in three successive
+cycles. The estimates follow from the rules above, and the measured figures come from the solver's
 unit test.
 
 DMA
@@ -994,10 +996,10 @@ Wrappers
 
 RAMs and the reset synchronizer sit behind these wrappers in ``rtl/ram``. A RAM wrapper maps an
 array over 4,096 bits to an ASAP7 macro (``fakeram7_*`` one-port, ``fakeregfile_*`` 1R1W) and a
-smaller one to flops. Read data is registered, one cycle after the read. With ``ADDR_REG`` set to 1, a flop array
-registers the read address instead, in one copy for every 16 data bits, and selects the word
-after it. The data then follow a later write to that word, and a read in the cycle of a write to
-the same address returns the new data. ``ust_ram_1r1w`` refuses ``ADDR_REG`` on an array that
+smaller one to flops. Read data is registered, one cycle after the read. With ``ADDR_REG`` set to 1,
+a flop array registers the read address instead, in one copy for every 16 data bits, and selects the
+word after it. The data then follow a later write to that word, and a read in the cycle of a write
+to the same address returns the new data. ``ust_ram_1r1w`` refuses ``ADDR_REG`` on an array that
 needs a macro.
 
 .. list-table::
