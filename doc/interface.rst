@@ -96,8 +96,9 @@ Reset
 While ``rst_n`` is low the register port holds ``awready``, ``wready``, ``arready``, ``bvalid`` and
 ``rvalid`` low, the master holds ``awvalid``, ``wvalid``, ``arvalid`` low and ``bready``,
 ``rready`` low, and ``irq`` is low. Reset is released inside the block two clock edges after
-``rst_n`` rises. A register request that is held valid from the first cycle after ``rst_n`` rises
-is accepted once the release is done.
+``rst_n`` rises, and the register port raises its ready signals one cycle after the release. A
+register request that is held valid from the first cycle after ``rst_n`` rises is therefore
+accepted.
 
 Reset empties the descriptor queue and the completion FIFO, clears every register to its reset value
 and drops the job in flight. No completion is produced for a dropped job. Its output V and record
