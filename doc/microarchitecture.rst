@@ -743,9 +743,9 @@ a done pulse by a cycle.
      - taken
    * - ``chol_soon_target``, ``chol_fwd_wait_i``
      - the first target, k + 1, of the step whose pivot row P_k lands next
-     - every cycle from the row two stages before the pivot unit's output, so it holds k + 1 in
-       the cycle before P_k lands, when the step's first op is granted; a request looks up the
-       scoreboard bit of each candidate target before it picks one
+     - every cycle from the row two stages before the output of the fused multiply-subtract, so
+       it holds k + 1 in the cycle before P_k lands, when the step's first op is granted. A
+       request looks up the scoreboard bit of each candidate target before it picks one.
    * - ``chol_en_*`` (except ``chol_en_v``)
      - the op fields, with the vector select once a half lane
      - every cycle, so the grant drives only ``chol_en_v``, and every use is qualified by the
