@@ -207,8 +207,8 @@ Each proof holds for the build it ran on. The facts that carry it to both builds
 RTL, not proved. The GRAM region of the large build is the only region of either build with the
 diagonal layout, and no other region uses the line that row 5 changes. Rows 30 and 31 change the
 read address of a slot that no probe owns, whose read enable is then low, and row 32 the default
-pick of a finished probe, which every finish overwrites and which is used only with the retire
-condition. Neither depends on the build constants.
+pick of the retiring probe, which every finishing probe overwrites and which is used only with the
+retire condition. None of these lines depends on the build constants.
 
 Formal proofs
 -------------
