@@ -450,8 +450,10 @@ Algorithm
    * - warm start, scaled only when its power exceeds P
      - ``test_top.test_uniform_jobs``, ``test_ctl.test_warm_job``, ``test_pwr.test_scale``
      - ``warm_start_load``
-   * - HV, G, Gram and VX products over every size
-     - ``test_mac`` size sweeps, ``test_mac.test_random_ops``
+   * - HV, G, Gram and VX products over chosen sizes from the smallest to the build's full size,
+       and random ops on random sizes
+     - ``test_mac.test_hv_sizes``, ``test_mac.test_g_mixed_users``, ``test_mac.test_gram_sizes``,
+       ``test_mac.test_vx_sizes``, ``test_mac.test_random_ops``
      - line coverage of ``ust_mac``
    * - RESCALE writes the V of SCALE and leaves ``mac_pv`` as it was
      - ``test_mac.test_rescale_sizes``, ``test_mac.test_job_sequence``, ``test_ctl.test_mf_job``
