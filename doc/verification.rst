@@ -301,10 +301,11 @@ Reset
    * - reset drops the job in flight, no record or completion follows, the next job runs clean
      - ``test_top.test_reset_mid_job``, ``test_ctl.test_reset_mid_job``
      - ``top_reset_mid_job``
-   * - reset in mid-burst and in mid-operation of each unit, and with both DMA streams busy
+   * - reset in mid-burst and in mid-operation of each unit but ``ust_mem``, whose testbench
+       resets it only before traffic, and with both DMA streams busy
      - ``test_dma.test_reset_midway``, ``test_dma.test_reset_both_busy``,
-       ``test_mac.test_reset_mid_op``,
-       ``test_chol.test_reset_mid_probe``, ``test_pwr.test_reset_in_search``,
+       ``test_mac.test_reset_mid_op``, ``test_chol.test_reset_mid_probe``,
+       ``test_chol.test_reset_mid_round``, ``test_pwr.test_reset_in_search``,
        ``test_user.test_reset_in_iteration``
      - reset arms in branch coverage
    * - reset during the multiplier search at the top level
