@@ -629,9 +629,10 @@ the interface specification and lists the differences, which do not count agains
 Design review cases
 -------------------
 
-Each case of the design review is listed with the tests that run it. The full-size jobs of
-``test_review`` run on the large build in the simulator only, so they add nothing to the coverage
-figures.
+Each case of the review of the plan is listed with the tests that run it. The cases of the later
+reviews (solver, DMA streams and solver retiming) name their tests in the design review itself.
+The full-size jobs of ``test_review`` run on the large build in the simulator only, so they add
+nothing to the coverage figures.
 
 .. list-table::
    :header-rows: 1
