@@ -186,6 +186,64 @@ with the diagonal layout, and no other region uses the line that row 5 changes. 
 build L_max equals the lane count, so the next line of ``ust_mac_drain`` overwrites every bit
 that row 12 changes.
 
+Planted checker faults
+----------------------
+
+A checker property that no fault has made fail is not known to work, so the properties that the
+regression never sees fail are shown to fail on deliberate test bugs. ``make checkers-planted``
+(outside CI) applies each row of ``dv/checkers/planted.tsv`` to its own copy of the tree under
+``build/planted``, never to the product, runs the make target and test that the row names, and
+reads the failed assertions from the simulator's log. A row passes when the simulation fails,
+the property named first is the first to fail, and every other property named also fails. Some
+rows also drop the bind of another checker in their copy. ``test-planted-small`` runs
+``dv/top/test_planted.py``, which holds the stimulus that a row needs. It passes on the product
+and is not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 18 30
+
+   * - row
+     - deliberate test bug
+     - test
+     - failures, in order
+   * - ``h_read_any_buffer``
+     - ``ust_mem`` enables the row reads of both H buffers whenever ``mac_mema`` reads either
+       of them
+     - ``test-mem``, ``test_mem.test_random_traffic`` (large build)
+     - ``a_h_one_port`` at 1,047.5 ns ("ust_mem: an H bank asked to read and write in one
+       cycle"), no other checker. The test's own read check fails at 1,356.25 ns, on a
+       ``mac_mems`` read of the other buffer that took the ``mac_mema`` address.
+   * - ``rescale_done_early``
+     - ``ust_mac`` ends a RESCALE once its last read is issued, without waiting for its writes
+     - ``test-planted-small``, ``test_planted.test_rescale_ends_job``
+     - ``a_done_all_drained``, ``a_idle_all_drained`` and ``a_idle_quiet`` of the array's
+       checker at 9,991.25 ns, ``a_store_vexp_settled`` at 9,996.25 ns, ``a_store_vexp_sample``
+       at 9,998.75 ns, then the memory checker's rule on V shared by the DMA and the array
+   * - ``rescale_done_early_unbound``
+     - as above, with the array checker's bind dropped from the copy
+     - as above
+     - ``a_store_vexp_settled`` first, then ``a_store_vexp_sample`` and the memory checker
+
+In ``test_rescale_ends_job`` one iteration starts from a warm V below P and ends with mu > 0
+(0.127 in the model), so the only RESCALE of the job is the last op before STORE_V. Its 32
+column slices keep writes going past the store's start.
+
+``a_h_one_port`` is reached alone only by a fault inside ``ust_mem``, after the decode of the
+requests. A DMA write and an array read that meet in one H bank through the ports must address
+one H buffer, which the memory checker's rule of one client per H buffer flags in the same
+cycle.
+
+No fault was found that reaches the store properties ahead of the array's checker, and the
+reason was read in the RTL, not proved. A mac op ends at least two cycles after its last write
+request, and STORE_V starts at least two cycles after the op that ends the job, so the store's
+window (one cycle before its start to two cycles after) begins at least three cycles after the
+last write. A write inside the window therefore comes after its op has ended, and the array's
+idle rules flag it when it is issued. The DMA writes V only in the LOAD_V of a warm start, which
+a SCALE op always follows. Checkers drive nothing into the design, so the copy without the bind
+runs the same cycles as the copy with it, and shows that the store properties are then the first
+to fail.
+
 Test plan
 ---------
 
