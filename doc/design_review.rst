@@ -289,13 +289,15 @@ DMA command streams
      - low
      - The sequencer leaves two cycles of margin, so no change was needed. The constraint is
        stated and checked.
-     - store exponent properties of the top-level checker, in every top-level test
+     - store exponent properties of the top-level checker, in every top-level test, seen to fail
+       after the array's checker on the planted fault ``rescale_done_early``
    * - D7
      - The two H buffers were not stated to sit in separate one-port banks, which the prefetch
        during compute relies on.
      - low
      - Stated. Each H buffer is a region with its own banks.
-     - one-port property of the memory checker, in ``test-mem`` and every top-level test
+     - one-port property of the memory checker, in ``test-mem`` and every top-level test, seen to
+       fail on the planted fault ``h_read_any_buffer``
    * - D8
      - The record of a job that never computes had no stated mu, iteration count or status bits,
        and nothing said when a write response makes the record visible.
