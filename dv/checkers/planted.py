@@ -91,7 +91,7 @@ def run(row):
 
 def main():
     with open(os.path.join(ROOT, "dv", "checkers", "planted.tsv")) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
     if len(sys.argv) > 1:
         rows = [row for row in rows if row["name"] in sys.argv[1:]]
     os.makedirs(OUT, exist_ok=True)
