@@ -12,7 +12,7 @@ import ust_job as uj
 import ust_model as um
 from ust_bench import (
     Bench, ID_VALUE, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN,
-    REG_IRQ_STATUS, REG_QLEVEL, REG_STATUS, bit,
+    REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, bit, value_of,
 )
 
 LATENCY_TARGET = 32_000
@@ -92,6 +92,34 @@ class PortTimes:
                 self.aw.append(self.bench.cycle)
             if bit(dut.m_axi_bvalid) == 1 and bit(dut.m_axi_bready) == 1:
                 self.b.append(self.bench.cycle)
+
+
+# AW and W handshakes of the register port, paired in order because it takes one write at a time
+class RegisterWrites:
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.aw = []
+        self.w = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.task.cancel()
+
+    def handshakes(self, offset):
+        return [(aw, w) for (aw, addr), w in zip(self.aw, self.w) if addr is not None and addr & 0xFFC == offset]
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if bit(dut.s_axil_awvalid) == 1 and bit(dut.s_axil_awready) == 1:
+                self.aw.append((self.bench.cycle, value_of(dut.s_axil_awaddr)))
+            if bit(dut.s_axil_wvalid) == 1 and bit(dut.s_axil_wready) == 1:
+                self.w.append(self.bench.cycle)
 
 
 def encodings(path, prefix):
@@ -427,18 +455,29 @@ async def test_latency_full_size(dut):
 
     times = PortTimes(bench)
     phases = Phases(bench)
+    writes = RegisterWrites(bench)
     times.start()
     phases.start()
+    writes.start()
     pushed = await bench.push_all([job])
+    writes.stop()
     failures = await bench.finish([job], [expected], pushed, limit=FULL_JOB_WATCHDOG)
     times.stop()
     phases.stop()
     assert times.ar and times.b, "no read or no write response seen on the memory port"
+    push = writes.handshakes(REG_PUSH)
+    assert len(push) == 1, f"PUSH handshakes (AW, W) seen: {push}"
 
     # the first AR of the descriptor read stands for the sequencer taking the entry
     latency = times.b[-1] - times.ar[0]
     bench.log.info("latency %d cycles from the descriptor AR to the last B, target %d (%d from the push)",
                    latency, LATENCY_TARGET, times.b[-1] - pushed[0])
+
+    # the take follows the push, so a count from the push handshake bounds the latency from above
+    push_start = min(push[0])
+    bound = times.b[-1] - push_start
+    bench.log.info("latency bound %d cycles from the PUSH handshake (AW %d, W %d) to the last B, target %d",
+                   bound, push[0][0], push[0][1], LATENCY_TARGET)
     assert phases.report(times.ar[0], times.b[-1], bench.log) == latency
     report(failures)
 
@@ -446,6 +485,7 @@ async def test_latency_full_size(dut):
     status, _, _, count = struct.unpack("<4I", bench.ram.read(job.rec_addr, 16))
     assert count == 4 and not status & STOP_BITS, f"job stopped early: status {status:#010x}, n {count}"
     assert latency <= LATENCY_TARGET, f"latency {latency} cycles, target {LATENCY_TARGET}"
+    assert bound <= LATENCY_TARGET, f"latency bound {bound} cycles from the push, target {LATENCY_TARGET}"
     bench.assert_clean()
 
 
