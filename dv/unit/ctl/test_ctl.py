@@ -7,7 +7,7 @@ import warnings
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from ctl_model import (
@@ -743,6 +743,393 @@ async def test_comp_pop_race(dut):
             assert pop == (1 << 31) | tag
         assert await tb.read_ok(REG["COMP_POP"]) == 0
     assert hit >= 1, "no offset met the completion"
+
+
+# every register access at the port and every queue event, by the cycle it acts in
+class RegisterTrace:
+    def __init__(self, tb):
+        self.tb = tb
+        self.clear()
+        cocotb.start_soon(self.run())
+
+    def clear(self):
+        self.aw = []
+        self.w = []
+        self.b = []
+        self.ar = []
+        self.r = []
+        self.push = []
+        self.take = []
+        self.comp = []
+
+    async def run(self):
+        d = self.tb.dut
+        while True:
+            await FallingEdge(d.clk)
+            await ReadOnly()
+            cycle = self.tb.cycle
+            if int(d.s_axil_awvalid.value) and int(d.s_axil_awready.value):
+                self.aw.append((cycle, int(d.s_axil_awaddr.value)))
+            if int(d.s_axil_wvalid.value) and int(d.s_axil_wready.value):
+                self.w.append((cycle, int(d.s_axil_wstrb.value)))
+            if int(d.s_axil_bvalid.value) and int(d.s_axil_bready.value):
+                self.b.append(int(d.s_axil_bresp.value))
+            if int(d.s_axil_arvalid.value) and int(d.s_axil_arready.value):
+                self.ar.append((cycle, int(d.s_axil_araddr.value)))
+            if int(d.s_axil_rvalid.value) and int(d.s_axil_rready.value):
+                self.r.append(int(d.s_axil_rdata.value))
+            if int(d.rst_n.value):
+                for signal, seen in ((d.reg_q_push, self.push), (d.seq_q_pop, self.take),
+                                     (d.seq_comp_push, self.comp)):
+                    if int(signal.value):
+                        seen.append(cycle)
+
+    def writes(self):
+        """(cycle it acts in, address, strobe, response) of each write answered so far."""
+        return [(max(aw, w) + 1, addr, strobe, resp)
+                for (aw, addr), (w, strobe), resp in zip(self.aw, self.w, self.b)]
+
+    def reads(self):
+        return [(ar + 1, addr, data) for (ar, addr), data in zip(self.ar, self.r)]
+
+    def pushes(self):
+        return [cycle for cycle, addr, strobe, resp in self.writes()
+                if addr & 0xFFC == REG["PUSH"] and strobe and resp == AxiResp.OKAY]
+
+    def pops(self):
+        return [cycle for cycle, addr, data in self.reads() if addr & 0xFFC == REG["COMP_POP"] and data >> 31]
+
+    def level(self, cycle):
+        return sum(c < cycle for c in self.pushes()) - sum(c < cycle for c in self.take)
+
+    def waiting(self, cycle):
+        return sum(c < cycle for c in self.comp) - sum(c < cycle for c in self.pops())
+
+    def in_flight(self, cycle):
+        return sum(c < cycle for c in self.take) - sum(c < cycle for c in self.comp)
+
+    def expected(self, name, cycle):
+        """Value and mask of a QLEVEL or STATUS read acting in the cycle, from the state before it."""
+        level = self.level(cycle)
+        if name == "QLEVEL":
+            return level, 0xFFFFFFFF
+        value = (level == 32) << 1 | (level == 0) << 2 | (self.waiting(cycle) > 0) << 3
+        # busy is compared only away from takes and completions, where the rule names no outcome
+        mask = 0xFFFFFFFE
+        near = [c for c in self.take + self.comp if cycle - 1 <= c <= cycle + 1]
+        if not near:
+            value |= int(self.in_flight(cycle) > 0)
+            mask = 0xFFFFFFFF
+        return value, mask
+
+    def check_pushes(self):
+        assert self.pushes() == self.push, (
+            f"pushes act in cycles {self.push}, the port handshakes give {self.pushes()}")
+
+
+# one request driven on the register channels from a given cycle, with the master idle
+class DirectPort:
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+
+    async def until(self, cycle):
+        assert self.tb.cycle < cycle, f"cycle {cycle} has passed, now {self.tb.cycle}"
+        while self.tb.cycle < cycle:
+            await FallingEdge(self.dut.clk)
+            await ReadWrite()
+
+    async def read(self, addr, cycle):
+        d = self.dut
+        await self.until(cycle)
+        d.s_axil_araddr.value = addr
+        d.s_axil_arprot.value = 0
+        d.s_axil_arvalid.value = 1
+        while True:
+            await ReadOnly()
+            handshake = self.tb.cycle
+            accepted = int(d.s_axil_arready.value)
+            await FallingEdge(d.clk)
+            if accepted:
+                break
+        d.s_axil_arvalid.value = 0
+        while True:
+            await ReadOnly()
+            if int(d.s_axil_rvalid.value) and int(d.s_axil_rready.value):
+                data = int(d.s_axil_rdata.value)
+                resp = int(d.s_axil_rresp.value)
+                break
+            await FallingEdge(d.clk)
+        # the master's own sink takes the beat as well, and it is dropped there
+        await FallingEdge(d.clk)
+        channel = self.tb.axil.read_if.r_channel
+        while not channel.empty():
+            channel.recv_nowait()
+        assert resp == AxiResp.OKAY, f"read 0x{addr:03x} answered {resp}"
+        return handshake + 1, data
+
+    async def write(self, addr, value, cycle):
+        d = self.dut
+        await self.until(cycle)
+        d.s_axil_awaddr.value = addr
+        d.s_axil_awprot.value = 0
+        d.s_axil_awvalid.value = 1
+        d.s_axil_wdata.value = value
+        d.s_axil_wstrb.value = 0xF
+        d.s_axil_wvalid.value = 1
+        address_taken = data_taken = None
+        while address_taken is None or data_taken is None:
+            await ReadOnly()
+            if address_taken is None and int(d.s_axil_awready.value):
+                address_taken = self.tb.cycle
+            if data_taken is None and int(d.s_axil_wready.value):
+                data_taken = self.tb.cycle
+            await FallingEdge(d.clk)
+            if address_taken is not None:
+                d.s_axil_awvalid.value = 0
+            if data_taken is not None:
+                d.s_axil_wvalid.value = 0
+        while True:
+            await ReadOnly()
+            if int(d.s_axil_bvalid.value) and int(d.s_axil_bready.value):
+                resp = int(d.s_axil_bresp.value)
+                break
+            await FallingEdge(d.clk)
+        await FallingEdge(d.clk)
+        channel = self.tb.axil.write_if.b_channel
+        while not channel.empty():
+            channel.recv_nowait()
+        return max(address_taken, data_taken) + 1, resp
+
+
+def record_hook(records):
+    def hook(cycle, event):
+        if event[:2] == ("dma", DCMD["RECORD"]):
+            records[event[2]] = cycle
+
+    return hook
+
+
+async def wait_for(tb, condition, limit, what):
+    start = tb.cycle
+    while not condition():
+        assert tb.cycle - start < limit, f"no {what} within {limit} cycles"
+        await tb.cycles(1)
+
+
+@cocotb.test()
+async def test_irq_read_collision(dut):
+    """A read of IRQ_STATUS in the cycle a completion sets the bit returns the value before the set."""
+    tb = await setup(dut)
+    trace = RegisterTrace(tb)
+    port = DirectPort(tb)
+    records = {}
+    tb.hooks.append(record_hook(records))
+    await tb.write_ok(REG["CTRL"], 1)
+    lead = None
+    hits = 0
+    for index, offset in enumerate([None, -3, -2, -1, 0, 1, 2, 3]):
+        await tb.write_ok(REG["IRQ_STATUS"], 1)
+        assert await tb.read_ok(REG["IRQ_STATUS"]) == 0
+        job = Job(0xB100 + index, index, m=2, dma_delay={"RECORD": 4})
+        count = len(trace.comp)
+        assert await tb.push(job) == AxiResp.OKAY
+        await wait_for(tb, lambda: job.rec_addr in records, 2000, "record")
+        record = records[job.rec_addr]
+        if offset is None:
+            await wait_for(tb, lambda: len(trace.comp) > count, 200, "completion")
+            lead = trace.comp[-1] - record
+        else:
+            acts, value = await port.read(REG["IRQ_STATUS"], record + lead + offset - 1)
+            await wait_for(tb, lambda: len(trace.comp) > count, 200, "completion")
+            completion = trace.comp[-1]
+            hits += acts == completion
+            expected = int(acts > completion)
+            dut._log.info("IRQ_STATUS read in cycle %d, completion in %d: %d", acts, completion, value)
+            assert value == expected, (
+                f"IRQ_STATUS read acting in cycle {acts}, completion in {completion}: {value}, expected {expected}")
+        assert await tb.take_completions(1) == [expect_job(job, tb.b)[2]]
+        assert await tb.read_ok(REG["IRQ_STATUS"]) == 1
+    dut._log.info("IRQ_STATUS reads in the completion cycle: %d of 7", hits)
+    assert hits >= 1, "no read acted in the cycle of a completion"
+
+
+async def start_handover(tb, trace, records, index, queued):
+    """Runs a job with the next one taken ahead and `queued` entries behind, up to its record."""
+    first = good_job(0xC000 + index, index, dma_delay={"RECORD": 4})
+    first.search_delay = 150 + 8 * queued
+    jobs = [first, good_job(0xC001 + index, index + 1), good_job(0xC002 + index, index + 2)]
+    jobs += [Job(0xC000 + index + count, index + count, m=2) for count in range(3, queued + 2)]
+    await tb.write_ok(REG["CTRL"], 0)
+    takes = len(trace.take)
+    for job in jobs[:2]:
+        assert await tb.push(job) == AxiResp.OKAY
+    await tb.write_ok(REG["CTRL"], 1)
+    await wait_for(tb, lambda: len(trace.take) == takes + 2, 2000, "take of the job ahead")
+    for job in jobs[2:]:
+        assert await tb.push(job) == AxiResp.OKAY
+    assert await tb.read_ok(REG["QLEVEL"]) == queued
+    await wait_for(tb, lambda: first.rec_addr in records, 4000, "record of the running job")
+    return jobs, records[first.rec_addr]
+
+
+async def check_level_read(tb, trace, name, acts, value, case):
+    # the events around the read are in the trace two cycles on
+    await tb.cycles(2)
+    expected, mask = trace.expected(name, acts)
+    level = trace.level(acts)
+    tb.dut._log.debug("%s: %s read acting in cycle %d gave %#x, level before %d", case, name, acts, value, level)
+    assert value & mask == expected, (
+        f"{case}: {name} read acting in cycle {acts} gave {value:#x}, expected {expected:#x} under mask {mask:#x}"
+        f" (pushes {trace.pushes()[-3:]}, takes {trace.take[-3:]}, completions {trace.comp[-3:]})")
+
+
+@cocotb.test()
+async def test_level_read_collision(dut):
+    """A read of STATUS or QLEVEL shows the queue as it was before the pushes and takes of its cycle."""
+    tb = await setup(dut)
+    trace = RegisterTrace(tb)
+    port = DirectPort(tb)
+    records = {}
+    tb.hooks.append(record_hook(records))
+    hits = {"push": 0, "take from idle": 0, "take": 0, "take from full": 0, "push and take": 0}
+
+    async def restart():
+        await tb.reset()
+        trace.clear()
+        records.clear()
+
+    # a push at an empty queue and at 31 entries, with ENABLE clear
+    for name in ("QLEVEL", "STATUS"):
+        for before in (0, 31):
+            for offset in range(-2, 3):
+                await restart()
+                for count in range(before):
+                    assert await tb.write(REG["PUSH"], 0x1000 + 64 * count) == AxiResp.OKAY
+                start = tb.cycle + 3
+                push = cocotb.start_soon(port.write(REG["PUSH"], 0x8000, start))
+                read = cocotb.start_soon(port.read(REG[name], start + offset))
+                push_acts, resp = await push
+                acts, value = await read
+                assert resp == AxiResp.OKAY
+                await check_level_read(tb, trace, name, acts, value, f"push onto {before}")
+                trace.check_pushes()
+                hits["push"] += acts == push_acts
+
+    # the take of a lone entry by an idle sequencer, a number of cycles after its push
+    index = 0
+    lead = None
+    for name, offset in [(None, None)] + [(name, k) for name in ("QLEVEL", "STATUS") for k in range(-2, 3)]:
+        await restart()
+        await tb.write_ok(REG["CTRL"], 1)
+        job = Job(0xC800 + index, 0x800 + index, m=2)
+        index += 1
+        tb.add_job(job)
+        start = tb.cycle + 3
+        push = cocotb.start_soon(port.write(REG["PUSH"], job.desc_addr, start))
+        if name is None:
+            push_acts, resp = await push
+            await wait_for(tb, lambda: trace.take, 100, "take")
+            lead = trace.take[0] - push_acts
+            continue
+        read = cocotb.start_soon(port.read(REG[name], start + lead + offset))
+        push_acts, resp = await push
+        acts, value = await read
+        await check_level_read(tb, trace, name, acts, value, "take from idle")
+        trace.check_pushes()
+        assert trace.take and trace.take[0] == push_acts + lead, f"take {trace.take}, push {push_acts}"
+        hits["take from idle"] += acts == trace.take[0]
+
+    # the take of the entry at the head while a job runs, at one and at 32 entries, alone and with
+    # a push in the same cycle
+    index = 0
+    lead = {}
+    for queued in (1, 32):
+        await restart()
+        _, record = await start_handover(tb, trace, records, index, queued)
+        index += queued + 2
+        takes = len(trace.take)
+        await wait_for(tb, lambda: len(trace.take) > takes, 200, "take of the head")
+        lead[queued] = trace.take[-1] - record
+    cases = [(1, name, k, push) for push in (False, True) for name in ("QLEVEL", "STATUS") for k in range(-1, 2)]
+    cases += [(32, name, k, False) for name in ("QLEVEL", "STATUS") for k in range(-1, 2)]
+    for queued, name, offset, with_push in cases:
+        await restart()
+        _, record = await start_handover(tb, trace, records, index, queued)
+        index += queued + 2
+        takes = len(trace.take)
+        target = record + lead[queued] + offset
+        read = cocotb.start_soon(port.read(REG[name], target - 1))
+        if with_push:
+            extra = Job(0xCF00 + index, 0xF00 + index, m=2)
+            tb.add_job(extra)
+            push_acts, resp = await cocotb.start_soon(port.write(REG["PUSH"], extra.desc_addr, target - 1))
+            assert resp == AxiResp.OKAY
+        acts, value = await read
+        await wait_for(tb, lambda: len(trace.take) > takes, 200, "take of the head")
+        take = trace.take[takes]
+        case = f"take at {queued} entries" + (" with a push" if with_push else "")
+        await check_level_read(tb, trace, name, acts, value, case)
+        trace.check_pushes()
+        assert take == record + lead[queued], f"{case}: take in cycle {take}, {lead[queued]} after the record"
+        if with_push:
+            hits["push and take"] += acts == take == push_acts
+        else:
+            hits["take" if queued == 1 else "take from full"] += acts == take
+
+    dut._log.info("reads of STATUS and QLEVEL in the cycle of the event: %s",
+                  ", ".join(f"{what} {count}" for what, count in hits.items()))
+    missed = [what for what, count in hits.items() if count == 0]
+    assert not missed, f"no read acted in the cycle of: {', '.join(missed)}"
+
+
+@cocotb.test()
+async def test_enable_clear_on_take(dut):
+    """A write that clears ENABLE in the cycle the sequencer takes an entry does not stop that entry."""
+    tb = await setup(dut)
+    trace = RegisterTrace(tb)
+    port = DirectPort(tb)
+    records = {}
+    tb.hooks.append(record_hook(records))
+    index = 0
+    lead = None
+    hits = 0
+    for offset in (None, -2, -1, 0, 1, 2):
+        first_group = len(tb.job_groups())
+        jobs, record = await start_handover(tb, trace, records, index, 2)
+        index += 4
+        takes = len(trace.take)
+        if offset is None:
+            await wait_for(tb, lambda: len(trace.take) > takes, 200, "take of the head")
+            lead = trace.take[-1] - record
+            done = await tb.take_completions(len(jobs))
+            assert done == [expect_job(job, tb.b)[2] for job in jobs]
+            continue
+        take = record + lead
+        acts, resp = await port.write(REG["CTRL"], 0, take + offset - 1)
+        assert resp == AxiResp.OKAY
+        hits += acts == take
+
+        # the jobs in flight finish, and nothing is taken after the clear
+        running = jobs[:3] if acts >= take else jobs[:2]
+        done = await tb.take_completions(len(running))
+        await tb.cycles(200)
+        taken = trace.take[takes:]
+        dut._log.info("ENABLE cleared in cycle %d, head due in %d: taken in %s", acts, take, taken)
+        assert taken == ([take] if acts >= take else []), (
+            f"ENABLE cleared in cycle {acts}, head due in cycle {take}: taken in cycles {taken}")
+        assert done == [expect_job(job, tb.b)[2] for job in running]
+        for job, group in zip(running, tb.job_groups()[first_group:]):
+            check_group(tb, job, group, expect_job(job, tb.b)[0])
+        assert await tb.read_ok(REG["QLEVEL"]) == len(jobs) - len(running)
+        assert await tb.read_ok(REG["STATUS"]) & 0x1 == 0
+
+        await tb.write_ok(REG["CTRL"], 1)
+        done += await tb.take_completions(len(jobs) - len(running))
+        assert done == [expect_job(job, tb.b)[2] for job in jobs]
+        assert not tb.protocol_errors, f"start while busy: {tb.protocol_errors}"
+    dut._log.info("ENABLE clears in the cycle of a take: %d of 5", hits)
+    assert hits >= 1, "no clear of ENABLE acted in the cycle of a take"
 
 
 @cocotb.test()
