@@ -263,11 +263,23 @@ Registers and queue
        in one cycle act write first for ``IRQ_STATUS`` and ``ERROR``
      - ``test_ctl.test_w1c_collision``
      - ``w1c_collision``
-   * - a read of ``IRQ_STATUS`` in the cycle a completion sets it, a read of ``STATUS`` or
-       ``QLEVEL`` in the cycle of a push or a take, and ``ENABLE`` cleared in the cycle the
-       sequencer takes an entry
-     - none
-     - not tested
+   * - a read of ``IRQ_STATUS`` in the cycle a completion sets the bit returns the value before
+       the set. The read is swept over seven cycles around the completion, and the test fails
+       unless one read acts in the completion's cycle.
+     - ``test_ctl.test_irq_read_collision``
+     - ``irq_read_collision``
+   * - a read of ``STATUS`` or ``QLEVEL`` shows the queue before the pushes and takes of its cycle:
+       a push onto 0 and onto 31 entries, the take of a lone entry by the idle sequencer, the take
+       of the head at 1 and at 32 entries while a job runs, and a push and a take in one cycle.
+       Each read is swept over the event and at least one must act in its cycle. The busy bit
+       is compared only at reads more than one cycle from a take or a completion.
+     - ``test_ctl.test_level_read_collision``
+     - ``level_read_collision``
+   * - ``ENABLE`` cleared in the cycle the sequencer takes an entry does not stop that entry. The
+       clear is swept over five cycles around the take, the taken entry runs and completes,
+       nothing is taken after the clear, and one clear must act in the take's cycle.
+     - ``test_ctl.test_enable_clear_on_take``
+     - ``enable_clear_on_take``
    * - ``COMP_POP`` read in the cycle a completion enters an empty FIFO returns not valid
      - ``test_ctl.test_comp_pop_race``
      - ``comp_pop_race``
@@ -564,7 +576,9 @@ Performance
    * - latency of 32,000 cycles for the stated large-build job
      - ``test_review.test_latency_full_size`` (large build only), counted from the first AR of
        the descriptor read, which the DMA issues a few cycles after the sequencer takes the entry,
-       to the last B
+       to the last B. A second figure is counted from the earlier of the AW and W handshakes of the ``PUSH`` write
+       that queued the job, which comes before the take, to the last B. It bounds the latency from
+       above and is held to the same 32,000 cycles.
      - not measured here
    * - cycles of that job by phase and iteration, taken from the states of the sequencer and of
        ``ust_pwr``, which must add up to the latency
