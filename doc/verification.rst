@@ -576,9 +576,9 @@ Performance
    * - latency of 32,000 cycles for the stated large-build job
      - ``test_review.test_latency_full_size`` (large build only), counted from the first AR of
        the descriptor read, which the DMA issues a few cycles after the sequencer takes the entry,
-       to the last B. A second figure is counted from the earlier of the AW and W handshakes of the ``PUSH`` write
-       that queued the job, which comes before the take, to the last B. It bounds the latency from
-       above and is held to the same 32,000 cycles.
+       to the last B. A second figure is counted from the earlier of the AW and W handshakes of
+       the ``PUSH`` write that queued the job, which comes before the take, to the last B. It
+       bounds the latency from above and is held to the same 32,000 cycles.
      - not measured here
    * - cycles of that job by phase and iteration, taken from the states of the sequencer and of
        ``ust_pwr``, which must add up to the latency
