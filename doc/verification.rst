@@ -267,10 +267,10 @@ Reset
        ``test_user.test_reset_in_iteration``
      - reset arms in branch coverage
    * - reset during the multiplier search at the top level
-     - ``test_review.test_reset_during_search`` (large build only). The job is reset at the cycle
-       at which the same job with R = 1 opens its store. From the port timing of both runs the
-       test shows that this cycle lies before the end of the search with R = 10, assuming that
-       every round of a job takes the same cycles.
+     - ``test_review.test_reset_during_search`` (large build only). A job of ten rounds is reset
+       100 cycles into its fifth round. The test reads the states of the sequencer and ``ust_pwr``
+       in the cycle in which ``rst_n`` falls, and fails unless they show that round and no byte of
+       the job has been written.
      - not measured
 
 Descriptor and validation

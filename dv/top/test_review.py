@@ -12,11 +12,13 @@ import ust_job as uj
 import ust_model as um
 from ust_bench import (
     Bench, ID_VALUE, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN, REG_IRQ_STATUS,
-    REG_QLEVEL, REG_STATUS, bit,
+    REG_QLEVEL, REG_STATUS, bit, value_of,
 )
 
 LATENCY_TARGET = 32_000
 FULL_JOB_WATCHDOG = 400_000
+SEARCH_WATCHDOG = 20_000
+RESET_ROUND = 5
 STOP_BITS = um.BIT_NONMONOTONE | um.BIT_CONVERGED | um.BIT_SEARCH_FAIL
 RTL_DIR = Path(__file__).resolve().parents[2] / "rtl"
 
@@ -336,21 +338,6 @@ async def test_single_antenna_beside_two_stream(dut):
     bench.assert_clean()
 
 
-# cycles from the push to the first AW, which opens the store of the emitted V, and to the last R
-# beat before it, which ends the H read
-async def first_write(bench, job):
-    times = PortTimes(bench)
-    bench.ram.written.clear()
-    expected = bench.load(job)
-    times.start()
-    pushed = await bench.push_all([job])
-    failures = await bench.finish([job], [expected], pushed)
-    times.stop()
-    report(failures)
-    last_read = max(cycle for cycle in times.r if cycle < times.aw[0])
-    return times.aw[0] - pushed[0], last_read - pushed[0]
-
-
 async def release_with_read(bench):
     dut = bench.dut
     await RisingEdge(dut.clk)
@@ -362,6 +349,12 @@ async def release_with_read(bench):
     return await read
 
 
+# sequencer state, ust_pwr state and round index, None while any of them is unknown
+def search_state(dut):
+    values = (value_of(dut.u_ctl.u_seq.state), value_of(dut.u_pwr.pwr_state), value_of(dut.u_pwr.pwr_round))
+    return None if None in values else values
+
+
 @cocotb.test()
 async def test_reset_during_search(dut):
     bench = await Bench.create(dut)
@@ -371,30 +364,36 @@ async def test_reset_during_search(dut):
                                 base=bench.slot())
     short_search = uj.Job(**{**long_search.__dict__, "rounds": 1, "tag": long_search.tag + 1,
                              "base": bench.slot()})
+    phases = Phases(bench)
+    searching = phases.seq["ST_SRCH"]
+    in_round = phases.pwr["ST_ROUND"]
 
-    # both jobs run the same steps up to the search, so the short one stores V at a cycle where
-    # the long one is still searching, as long as VX and the scale take fewer cycles than the
-    # nine extra rounds
-    short_cycles, h_loaded = await first_write(bench, short_search)
-    long_cycles, _ = await first_write(bench, long_search)
-    extra = long_cycles - short_cycles
-    bench.log.info("first AW %d cycles after the push with R = 1, %d with R = 10, H loaded after %d",
-                   short_cycles, long_cycles, h_loaded)
-    assert extra >= 200, "nine more rounds should take at least 200 cycles"
-
-    # The reset lands in the long job's search when the short job's steps after its search take
-    # fewer cycles than the extra rounds. Those steps take at most the short job's time after its
-    # H read less its own search, which holds a round, and a round is at least a tenth of the
-    # extra cycles (nine rounds and perhaps one final probe), so the bound below is enough.
-    assert short_cycles - h_loaded < 1.1 * extra, (
-        f"{short_cycles - h_loaded} cycles from the H read to the store with R = 1 against {extra} extra "
-        f"cycles with R = 10, so the reset may miss the search")
-
+    # The reset falls 100 cycles into the fifth of the ten rounds. The states are read in the cycle
+    # in which rst_n falls, so that a reset outside that round fails the test.
+    bench.load(long_search)
     bench.ram.written.clear()
     resp, pushed = await bench.push(long_search.desc_addr)
     assert resp == AxiResp.OKAY
-    await ClockCycles(dut.clk, short_cycles - (bench.cycle - pushed))
+    search_start = None
+    for _ in range(SEARCH_WATCHDOG):
+        await RisingEdge(dut.clk)
+        state = search_state(dut)
+        if state and state[0] == searching and search_start is None:
+            search_start = bench.cycle
+        if state and state[0] == searching and state[1] == in_round and state[2] == RESET_ROUND - 1:
+            break
+    else:
+        raise AssertionError(f"watchdog: round {RESET_ROUND} not reached within {SEARCH_WATCHDOG} cycles")
+    round_start = bench.cycle
+    await ClockCycles(dut.clk, 100)
+    state = search_state(dut)
     dut.rst_n.value = 0
+    bench.log.info("search from %d cycles after the push, round %d from %d, reset at %d", search_start - pushed,
+                   RESET_ROUND, round_start - pushed, bench.cycle - pushed)
+    assert state == (searching, in_round, RESET_ROUND - 1), (
+        f"reset at sequencer state {state and state[0]}, search state {state and state[1]}, round index "
+        f"{state and state[2]}, not in round {RESET_ROUND} of the search")
+    assert not bench.ram.written, "the store began before the reset"
     await ClockCycles(dut.clk, 6)
     bench.ram.written.clear()
     value, resp = await release_with_read(bench)
