@@ -149,6 +149,19 @@ def later_search_fail_job(tag, base, m=8):
                   rounds=6, warm=True, v_warm=v, tag=tag, base=base)
 
 
+# Two users at 30 dB, 30 dB apart, from a warm start, with P = 2^80 and weights near 2^19.
+# Probe 0 of iteration 1 gives p(0) = 62 P, and saturated probes at which p is already below P
+# push the search up to where ||X||_F^2 falls below the largest wide value. In iteration 2 the
+# weak user is switched off, its direction of B is nearly zero, and every probe saturates, mu_hi
+# included, so the search fails and V_2 is emitted with the mu of iteration 1.
+def pushed_search_fail_job(tag, base):
+    rng = np.random.default_rng(2)
+    job = uj.random_job(rng, 4, [(2, 2), (1, 1)], snr_db=30.0, spread_db=30.0, power=2.0**80, warm=True, iters=4,
+                        rounds=8, tag=tag, base=base)
+    job.alpha = [wide(a * 2.0**19.02) for a in job.alpha]
+    return job
+
+
 def probe_margin(search, budget):
     worst = np.inf
     for probe in search.probes[1:]:
@@ -247,6 +260,38 @@ async def test_later_search_fail(dut):
     bench.ram.written.clear()
     pushed = await bench.push_all([job])
     report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_search_fail_after_pushed_search(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = pushed_search_fail_job(tag_of(bench, 7), bench.slot())
+    expected = bench.load(job)
+    assert expected.outcomes() == {(2, "search_fail", 2)}, f"model outcomes {sorted(expected.outcomes())}"
+    first, second = (it.search for it in expected.iterations[:2])
+
+    # saturation, not the budget, sets the multiplier of iteration 1
+    pushed = [probe for probe in first.probes
+              if probe.cause == "saturation" and probe.y2 - probe.mu * probe.x2 < 0.5 * job.power]
+    assert first.probes[0].cause == "saturation" and first.mu > 0.0 and pushed, "iteration 1 not pushed up"
+    factors = expected.iterations[0].factors
+    top = um.probe(factors.b, factors.d, first.mu_hi, job.power)
+    bench.log.info("iteration 1: mu %.4g, %d saturated probes with p below P / 2, ||X||^2 at mu_hi %.3f of the "
+                   "largest wide value", first.mu, len(pushed), top.x2 / bf.WIDE_MAX)
+    assert top.feasible and top.x2 < 0.85 * bf.WIDE_MAX, "the search of iteration 1 is near failing"
+
+    # every probe of iteration 2 saturates
+    lowest = min(probe.x2 for probe in second.probes) / bf.WIDE_MAX
+    bench.log.info("iteration 2: %d probes, ||X||^2 at least %.3f of the largest wide value", len(second.probes),
+                   lowest)
+    assert second.fail and all(probe.cause == "saturation" for probe in second.probes) and lowest > 1.15
+    want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE
+    assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
+    assert expected.n == 2 and expected.emit == 2 and expected.mu == first.mu
+
+    report(await bench.run_jobs([job], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
 
