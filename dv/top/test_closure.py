@@ -151,9 +151,11 @@ def later_search_fail_job(tag, base, m=8):
 
 # Two users at 30 dB, 30 dB apart, from a warm start, with P = 2^80 and weights near 2^19.
 # Probe 0 of iteration 1 gives p(0) = 62 P, and saturated probes at which p is already below P
-# push the search up to where ||X||_F^2 falls below the largest wide value. In iteration 2 the
-# weak user is switched off, its direction of B is nearly zero, and every probe saturates, mu_hi
-# included, so the search fails and V_2 is emitted with the mu of iteration 1.
+# push the search up to where ||X||_F^2 falls below the largest wide value. V_2 switches the weak
+# user off, and the larger eigenvalue of the strong user's W_k rises from about 1,100 to 4,300.
+# The eigenvalue of B in that direction stays above mu_hi, and its term of ||X||_F^2 at mu_hi
+# rises from 0.46 to 1.21 of the largest wide value. Every probe of iteration 2 saturates, the
+# search fails and V_2 is emitted with the mu of iteration 1.
 def pushed_search_fail_job(tag, base):
     rng = np.random.default_rng(2)
     job = uj.random_job(rng, 4, [(2, 2), (1, 1)], snr_db=30.0, spread_db=30.0, power=2.0**80, warm=True, iters=4,
