@@ -149,18 +149,18 @@ def later_search_fail_job(tag, base, m=8):
                   rounds=6, warm=True, v_warm=v, tag=tag, base=base)
 
 
-# Two users at 30 dB, 30 dB apart, from a warm start, with P = 2^80 and weights near 2^19.
-# Probe 0 of iteration 1 gives p(0) = 62 P, and saturated probes at which p is already below P
-# push the search up to where ||X||_F^2 falls below the largest wide value. V_2 switches the weak
-# user off, and the larger eigenvalue of the strong user's W_k rises from about 1,100 to 4,300.
-# The eigenvalue of B in that direction stays above mu_hi, and its term of ||X||_F^2 at mu_hi
-# rises from 0.46 to 1.21 of the largest wide value. Every probe of iteration 2 saturates, the
-# search fails and V_2 is emitted with the mu of iteration 1.
+# Two single-stream users at 30 dB, 20 dB apart, from a matched-filter start, with P = 2^80 and
+# weights near 2^17. Probe 0 of iteration 1 gives p(0) = 12 P, and saturated probes at which p
+# is already below P push the search up to where ||X||_F^2 falls below the largest wide value.
+# V_2 switches the weak user off, and W_k of the strong user rises from about 2,100 to 8,500.
+# Its eigenvalue of B stays above mu_hi, and its term of ||X||_F^2 at mu_hi rises from 0.62 to
+# 1.47 of the largest wide value. Every probe of iteration 2 saturates, the search fails and
+# V_2 is emitted with the mu of iteration 1.
 def pushed_search_fail_job(tag, base):
-    rng = np.random.default_rng(2)
-    job = uj.random_job(rng, 4, [(2, 2), (1, 1)], snr_db=30.0, spread_db=30.0, power=2.0**80, warm=True, iters=4,
-                        rounds=8, tag=tag, base=base)
-    job.alpha = [wide(a * 2.0**19.02) for a in job.alpha]
+    rng = np.random.default_rng(3)
+    job = uj.random_job(rng, 7, [(2, 1), (1, 1)], snr_db=30.0, spread_db=20.0, power=2.0**80, iters=4, rounds=8,
+                        tag=tag, base=base)
+    job.alpha = [wide(a * 2.0**16.93) for a in job.alpha]
     return job
 
 
@@ -282,13 +282,13 @@ async def test_search_fail_after_pushed_search(dut):
     top = um.probe(factors.b, factors.d, first.mu_hi, job.power)
     bench.log.info("iteration 1: mu %.4g, %d saturated probes with p below P / 2, ||X||^2 at mu_hi %.3f of the "
                    "largest wide value", first.mu, len(pushed), top.x2 / bf.WIDE_MAX)
-    assert top.feasible and top.x2 < 0.85 * bf.WIDE_MAX, "the search of iteration 1 is near failing"
+    assert top.feasible and top.x2 < 0.8 * bf.WIDE_MAX, "the search of iteration 1 is near failing"
 
     # every probe of iteration 2 saturates
     lowest = min(probe.x2 for probe in second.probes) / bf.WIDE_MAX
     bench.log.info("iteration 2: %d probes, ||X||^2 at least %.3f of the largest wide value", len(second.probes),
                    lowest)
-    assert second.fail and all(probe.cause == "saturation" for probe in second.probes) and lowest > 1.15
+    assert second.fail and all(probe.cause == "saturation" for probe in second.probes) and lowest > 1.25
     want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE
     assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
     assert expected.n == 2 and expected.emit == 2 and expected.mu == first.mu
