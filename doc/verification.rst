@@ -459,7 +459,10 @@ Algorithm
    * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted
      - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1, ||X||_F^2
        saturates at every probe, mu_hi included), ``test_closure.test_later_search_fail``
-       (iteration 3 of 4, V_3 emitted with the mu of iteration 2, below)
+       (iteration 3 of 4, V_3 emitted with the mu of iteration 2, below),
+       ``test_closure.test_search_fail_after_pushed_search`` (iteration 2 of 4 after a search
+       pushed up by saturated probes, V_2 emitted with the mu of iteration 1, below, large build
+       only)
      - ``search_fail_flag``, ``top_search_fail``, ``top_search_fail_job``
    * - A near both ends of the wide range (2^-70 and 2^70 scale, diagonals near 2^126), where
        the products conj(a_ki) a_kj leave the wide range, and the infeasibility rule when such a
@@ -484,15 +487,28 @@ therefore needs the ends of the wide range: ||X||_F^2 (or, with P near 2^126, ||
 saturating at mu_hi, or mu_hi flushing to zero. At a fixed shape and SNR, ||X||_F^2 scales as
 P^2 / alpha, so one weight scale sets where saturation begins. A job that fails in a later
 iteration needs ||X||_F^2 at that iteration's mu_hi to exceed that of the last probe of every
-earlier iteration. Model runs over a few hundred random shapes and weight scales found no such
-job where an earlier search had been pushed up by saturated probes. The larger mu moves V
-towards a weighted matched filter, which in those runs lowered ||X||_F^2 at the next mu_hi.
-``test_later_search_fail`` avoids this with a budget that mu = 0 meets. One user starts from a
-warm V far below P, and each iteration adds about 2 to its SINR and about 20% to ||X_0||_F^2,
-while p(0) stays below 1% of P. With alpha = 2^-64.7 the probes of iterations 1 and 2 stay below
-0.91 of the largest wide value and every probe of iteration 3 lies above 1.10 of it. The record
-then holds n = 3, mu = 0 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_3 is
-emitted.
+earlier iteration. Two top-level jobs reach it.
+
+``test_later_search_fail`` has a budget that mu = 0 meets. One user starts from a warm V far
+below P, and each iteration adds about 2 to its SINR and about 20% to ||X_0||_F^2, while p(0)
+stays below 1% of P. With alpha = 2^-64.7 the probes of iterations 1 and 2 stay below 0.91 of the
+largest wide value and every probe of iteration 3 lies above 1.10 of it. The record then holds
+n = 3, mu = 0 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_3 is emitted.
+
+In ``test_search_fail_after_pushed_search`` the constraint is active from the start. Two
+single-stream users at 30 dB and 20 dB apart start from the matched filter, with P = 2^80 and
+weights near 2^17. Probe 0 of iteration 1 saturates with p(0) = 12 P, and 16 saturated probes
+at which p is below P/2 push mu up to 3.6e-17, where ||X||_F^2 falls below the largest wide
+value. At mu_hi of that iteration ||X||_F^2 is 0.67 of the largest wide value. V_2 switches the
+weak user off, so W_k of the strong user rises from about 2,100 to 8,500, while its eigenvalue of
+B stays above mu_hi. Its term of ||X||_F^2 at mu_hi rises with it, and every probe of iteration
+2 saturates, the lowest at 1.47 of the largest wide value. The record then holds n = 2, the mu of
+iteration 1 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_2 is emitted. In
+both jobs ||X||_F^2 at mu_hi grows because the SINR of a user grows from one iteration to the
+next. A model search over 3,000 small shapes (M = 4 to 8, two or three users, 10 to 30 dB,
+spreads of 0 to 30 dB, both starts, I = 4), each at up to three weight scales, found 73 shapes
+whose search fails in iteration 2 after a pushed search, 52 at 30 dB, 19 at 25 dB, 2 at 20 dB
+and none at 10 or 15 dB.
 
 Performance
 ~~~~~~~~~~~
