@@ -405,7 +405,7 @@ def prove_row(row, jobs, timeout):
     # wrappers, and build headers in folders of their own so that no job picks up another's
     for name in os.listdir(os.path.dirname(config)):
         source = os.path.join(os.path.dirname(config), name)
-        if name.endswith(".v"):
+        if name.endswith((".v", ".sv", ".sby")):
             shutil.copy(source, target)
         elif os.path.isdir(source):
             shutil.copytree(source, os.path.join(target, name))
@@ -429,9 +429,31 @@ def prove_row(row, jobs, timeout):
     with open(os.path.join(target, "eqy.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     # the summary line is required too, so a run that stops early never counts as a proof
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
-        return "proved equivalent"
-    return f"not proved (exit {result.returncode})"
+    if result.returncode != 0 or "Successfully proved designs equivalent" not in result.stdout:
+        return f"not proved (exit {result.returncode})"
+    for name in sorted(os.listdir(target)):
+        if name.startswith(f"{row['id']}_") and name.endswith(".sby"):
+            outcome = prove_assumption(target, name, timeout)
+            if outcome != "PASS":
+                return f"not proved ({name} {outcome})"
+    return "proved equivalent"
+
+
+def prove_assumption(target, name, timeout):
+    """Run a SymbiYosys proof of an assumption that the row's equivalence job rests on."""
+    try:
+        result = subprocess.run(["sby", "-f", name], cwd=target, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    with open(os.path.join(target, name[:-len(".sby")] + ".log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = os.path.join(target, name[:-len(".sby")], "status")
+    if result.returncode != 0 or not os.path.exists(status):
+        return f"exit {result.returncode}"
+    with open(status) as handle:
+        words = handle.read().split()
+    return words[0] if words else "no status"
 
 
 def main():

@@ -18,6 +18,10 @@ gate-nomatch /(drained_q|drain_mask|drain_wdata|job_l_fit|g_seen\..*)/
 gold-nomatch /u_drain\.(?!(drn_full|drn_row|drn_group|drn_shift|drn_slot|drn_bank|drn_row_s1|drn_shift_s1|mac_bank_busy|mac_memw_req|mac_memw_we|mac_memw_region|mac_memw_buf|mac_memw_col|mac_memw_major|mac_memw_minor|mac_hv_rows)$).*/
 gate-nomatch /u_drain\.(?!(drn_full|drn_row|drn_group|drn_shift|drn_slot|drn_bank|drn_row_s1|drn_shift_s1|mac_bank_busy|mac_memw_req|mac_memw_we|mac_memw_region|mac_memw_buf|mac_memw_col|mac_memw_major|mac_memw_minor|mac_hv_rows)$).*/
 
+# The assumption in wrap_drain is discharged by 12_mac.sby (drn_valid_s1 only while ust_mac is
+# busy) and 12_ctl.sby (ctl_job_l at most L_max while the array is busy), which mutants.py runs
+# after this job.
+
 # k-induction through sby, as the base case of the sat strategy has no model once a partition
 # holds a register without an initial value
 [strategy sby]

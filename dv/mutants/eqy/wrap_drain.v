@@ -87,10 +87,14 @@ module wrap_drain (
   wire [VEC_W-1:0] drain_wdata;
 
   // Assumption at the drain's ports: ctl_job_l is at most L_max in the cycle after a drain step
-  // (mac_drn_valid outside mac_drain_init), because the array only runs for a job that passed
-  // validation. drained_q follows drn_valid_s1 of the drain, and outside the assumption ctl_job_l
-  // is replaced by L_max, so the proof covers every input sequence that meets it.
-  reg drained_q;
+  // (mac_drn_valid outside mac_drain_init), the cycle in which the drain forms the write mask
+  // from it. 12_mac.sby and 12_ctl.sby prove that the block holds it. drained_q follows
+  // drn_valid_s1 of the drain, and where the assumption applies ctl_job_l is replaced by L_max,
+  // so the proof covers every input sequence that meets it.
+  // drained_q starts high, which applies the assumption in the first cycle too. Without that the
+  // proof starts from states with drn_valid_s1 high and drained_q low, which reset never gives.
+  // Out of reset the drain reads no ctl_job_l in the first cycle, so no real trace is excluded.
+  reg drained_q = 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) drained_q <= 1'b0;
