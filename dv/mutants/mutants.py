@@ -405,11 +405,10 @@ def prove_row(row, jobs, timeout):
     # wrappers, and build headers in folders of their own so that no job picks up another's
     for name in os.listdir(os.path.dirname(config)):
         source = os.path.join(os.path.dirname(config), name)
-        if name.endswith((".v", ".sv", ".sby")):
+        if name.endswith((".v", ".sv", ".sby", ".eqy")):
             shutil.copy(source, target)
         elif os.path.isdir(source):
             shutil.copytree(source, os.path.join(target, name))
-    shutil.copy(config, target)
     path = os.path.join(target, "gate", row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -421,22 +420,32 @@ def prove_row(row, jobs, timeout):
         return "line-gone"
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    # the row's job, then its jobs on other builds and the proofs of its assumptions
+    others = sorted(name for name in os.listdir(target) if name.startswith(f"{row['id']}_"))
+    for name in [f"{row['id']}.eqy"] + [name for name in others if name.endswith(".eqy")]:
+        outcome = prove_equivalence(target, name, jobs, timeout)
+        if outcome != "PASS":
+            return f"not proved ({name} {outcome})"
+    for name in [name for name in others if name.endswith(".sby")]:
+        outcome = prove_assumption(target, name, timeout)
+        if outcome != "PASS":
+            return f"not proved ({name} {outcome})"
+    return "proved equivalent"
+
+
+def prove_equivalence(target, name, jobs, timeout):
+    """Run one equivalence job of a row on its gold and gate copies."""
     try:
-        result = subprocess.run(["eqy", "-f", f"{row['id']}.eqy", "-j", str(jobs)], cwd=target,
+        result = subprocess.run(["eqy", "-f", name, "-j", str(jobs)], cwd=target,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "not proved (timeout)"
-    with open(os.path.join(target, "eqy.log"), "w") as handle:
+        return "timeout"
+    with open(os.path.join(target, name[:-len(".eqy")] + ".log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     # the summary line is required too, so a run that stops early never counts as a proof
     if result.returncode != 0 or "Successfully proved designs equivalent" not in result.stdout:
-        return f"not proved (exit {result.returncode})"
-    for name in sorted(os.listdir(target)):
-        if name.startswith(f"{row['id']}_") and name.endswith(".sby"):
-            outcome = prove_assumption(target, name, timeout)
-            if outcome != "PASS":
-                return f"not proved ({name} {outcome})"
-    return "proved equivalent"
+        return f"exit {result.returncode}"
+    return "PASS"
 
 
 def prove_assumption(target, name, timeout):
