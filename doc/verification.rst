@@ -190,18 +190,26 @@ input sequence that meets it.
      - all
      - proved
    * - 12
-     - ``ust_mac_drain``, large build
+     - ``ust_mac_drain``, large build, and at its own ports in the small build
      - ``ctl_job_l`` is at most L_max in the cycle after a drain step (``mac_drn_valid`` high
-       and ``mac_drain_init`` low), because the array runs only for a job that passed validation
-     - all, with ``mac_memw_wdata`` compared on the lanes that ``mac_memw_mask`` writes
-     - open. The base case fails from a start state that reset excludes, because the job has
-       no reset and its assumption does not cover the first cycle.
+       and ``mac_drain_init`` low). Two proofs from reset hold it: the drain steps only while
+       ``ust_mac`` is busy, and ``ust_ctl`` keeps ``ctl_job_l`` at most L_max while the array is
+       busy. The small build needs no assumption.
+     - all, with ``mac_memw_wdata`` compared on the lanes that the drain's mask writes
+     - proved
    * - 37
-     - ``ust_dma`` of the large build
+     - ``ust_dma_load``, both builds
      - none
-     - all, with the load's write data compared on the lanes that its mask writes
-     - open. The job matches the data register of ``ust_dma_load`` by name, and the mutant
-       changes lanes of it that the mask does not write.
+     - all, with ``dma_mem_wdata`` compared on the lanes that the load's mask writes, and the
+       mask and data registers left unmatched
+     - proved
+
+Each proved job was also run on a copy made to fail (a mutant that changes a lane the mask writes,
+or a proof without the rule it rests on), and each of those runs reported the difference. The
+row text in ``mutants.tsv`` names every such copy. Rows 5, 12 and 37 compare data only on the
+lanes that a mask writes, and that ``ust_mem`` writes a lane and ``ust_mac_power`` sums it only
+under its mask bit was read in the RTL, not proved. ``ust_ctl`` does present an L above L_max
+while it retires a rejected job, so the assumption of row 12 cannot be widened to every cycle.
 
 Each proof holds for the build it ran on. The facts that carry it to both builds were read in the
 RTL, not proved. The GRAM region of the large build is the only region of either build with the
