@@ -204,7 +204,9 @@ is fixed:
   one to that bit leaves the bit set. A read of ``IRQ_STATUS`` in the cycle in which a completion
   sets its bit returns the value before the set.
 - A read of ``STATUS``, ``QLEVEL``, ``COMP_STATUS`` or ``COMP_POP`` shows the queue and the
-  completion FIFO as they were before the pushes, takes and completions of its cycle.
+  completion FIFO as they were before the pushes, takes and completions of its cycle. The busy
+  bit of ``STATUS`` follows the sequencer rather than the queue, and in a read that acts within
+  one cycle of a take or a completion either value is allowed.
 - A push in the cycle in which the sequencer takes an entry is refused if the queue held 32
   entries before that cycle.
 - A write that clears ``ENABLE`` in the cycle in which the sequencer takes an entry does not stop
