@@ -807,3 +807,11 @@ nothing to the coverage figures.
        match a branch of the model, but the first row of T_k cancels in the wide format once
        W_22 reaches 2^24, so the block's B_00, and with it mu_lo and the reported mu, fall far
        below those of every branch.
+
+Release 1.0
+-----------
+
+Release 1.0 is the revision whose README states it. On commit 51905c6 ``make ci`` passed
+through ``.ci/run`` on a clean clone, and ``make synth`` and ``make accuracy`` ran to their end,
+with the two missed targets listed in the README's known issues. ``make pnr`` passed on commit
+58fca9e, whose RTL, constraints, layout scripts and gate-level tests are those of the release.
