@@ -237,10 +237,11 @@ regression never sees fail are shown to fail on deliberate test bugs. ``make che
 (outside CI) applies each row of ``dv/checkers/planted.tsv`` to its own copy of the tree under
 ``build/planted``, never to the product, runs the make target and test that the row names, and
 reads the failed assertions from the simulator's log. A row passes when the simulation fails,
-the property named first is the first to fail, and every other property named also fails. Some
-rows also drop the bind of another checker in their copy. ``test-planted-small`` runs
-``dv/top/test_planted.py``, which holds the stimulus that a row needs. It passes on the product
-and is not part of ``make test``.
+the property named first is the first to fail, and every other property named also fails. Each
+target and test is first run on an unmodified copy and must pass there, and a run that selects no
+row fails. Some rows also drop the bind of another checker in their copy.
+``test-planted-small`` runs ``dv/top/test_planted.py``, which holds the stimulus that a row
+needs. It passes on the product and is not part of ``make test``.
 
 .. list-table::
    :header-rows: 1

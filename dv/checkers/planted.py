@@ -69,9 +69,10 @@ def failures(tree):
     return found
 
 
-def run(row):
-    tree = prepare(row)
+def simulate(tree, row):
+    """Exit code of the row's make target and test in the tree, None on a time-out."""
     env = dict(os.environ)
+    env.pop("COCOTB_TEST_FILTER", None)
     if row["test"] != "-":
         env["COCOTB_TEST_FILTER"] = row["test"]
     with open(os.path.join(tree, "planted.log"), "w") as handle:
@@ -79,9 +80,31 @@ def run(row):
             result = subprocess.run(["make", "-C", tree, row["target"]], stdout=handle,
                                     stderr=subprocess.STDOUT, env=env, timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
-            return "TIMEOUT", []
+            return None
+    return result.returncode
+
+
+def baseline(row):
+    """The row's target and test on an unmodified copy, which must pass with no failed assertion."""
+    name = "clean-" + re.sub(r"\W+", "_", f"{row['target']}-{row['test']}")
+    tree = os.path.join(OUT, name)
+    copy_tree(tree)
+    code = simulate(tree, row)
+    if code is None:
+        return "TIMEOUT"
     found = failures(tree)
-    if result.returncode == 0:
+    if code != 0 or found:
+        return f"FAILED (exit {code}, {len(found)} failed assertions, see {tree})"
+    return "passed"
+
+
+def run(row):
+    tree = prepare(row)
+    code = simulate(tree, row)
+    if code is None:
+        return "TIMEOUT", []
+    found = failures(tree)
+    if code == 0:
         return "PASSED", found
     names = [entry["name"] for entry in found]
     wanted = [] if row["also"] == "-" else row["also"].split(",")
@@ -93,11 +116,29 @@ def main():
     with open(os.path.join(ROOT, "dv", "checkers", "planted.tsv")) as handle:
         rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
     if len(sys.argv) > 1:
+        unknown = sorted(set(sys.argv[1:]) - {row["name"] for row in rows})
+        if unknown:
+            print(f"planted checker faults: no row named {', '.join(unknown)}")
+            return 1
         rows = [row for row in rows if row["name"] in sys.argv[1:]]
+    if not rows:
+        print("planted checker faults: no row to run")
+        return 1
     os.makedirs(OUT, exist_ok=True)
+
+    # a failure counts only where the same target and test pass on the product
+    clean = {}
+    for row in rows:
+        key = (row["target"], row["test"])
+        if key not in clean:
+            clean[key] = baseline(row)
+            print(f"unmodified tree, {row['target']} {row['test']}: {clean[key]}")
+
     missed = 0
     for row in rows:
         try:
+            if clean[(row["target"], row["test"])] != "passed":
+                raise RuntimeError("the unmodified tree does not pass this target")
             outcome, found = run(row)
         except RuntimeError as error:
             outcome, found = f"ERROR ({error})", []
