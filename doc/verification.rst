@@ -157,12 +157,13 @@ rows are waived, each with its reason. An open row is a known survivor.
 
 A row whose fault no test can see is proved equivalent with eqy instead.
 ``dv/mutants/mutants.py prove ID`` runs ``dv/mutants/eqy/ID.eqy`` on a copy of the RTL and a
-mutated copy, by k-induction through the SymbiYosys strategy. ``make mutants`` checks that every
-proved row still names its line and a committed job, and ``make mutants-prove`` runs the proofs
-again, which takes minutes a row and stays outside CI. A proof covers the outputs of a module that
-encloses the fault. Where the design holds an assumption at that module's ports, a proof wrapper
-in ``dv/mutants/eqy`` drops or replaces every input that breaks it, so the proof covers every
-input sequence that meets it.
+mutated copy, by k-induction through the SymbiYosys strategy, together with the row's other jobs
+(``ID_*.eqy`` and ``ID_*.sby``). ``make mutants`` checks that every proved row still names its
+line and that ``ID.eqy`` and every job named in its status are committed.
+``make mutants-prove`` runs the proofs again, which takes minutes a row and stays outside CI. A
+proof covers the outputs of a module that encloses the fault. Where the design holds an
+assumption at that module's ports, a proof wrapper in ``dv/mutants/eqy`` drops or replaces every
+input that breaks it, so the proof covers every input sequence that meets it.
 
 .. list-table::
    :header-rows: 1

@@ -375,10 +375,17 @@ def run(args):
     return 1 if failures else 0
 
 
+def named_jobs(row):
+    """The row's equivalence job and every job of the row that its status names."""
+    found = re.findall(rf"\b{row['id']}(?:_\w+)?\.(?:eqy|sby)\b", row.get("status", ""))
+    return sorted(set(found) | {f"{row['id']}.eqy"})
+
+
 def proof_on_record(row):
-    """A proved row still names a line that stands in the tree and a committed equivalence job."""
-    if not os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", f"{row['id']}.eqy")):
-        return "not proved (no equivalence job)"
+    """A proved row still names a line that stands in the tree and its committed jobs."""
+    for name in named_jobs(row):
+        if not os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", name)):
+            return f"not proved (no job {name})"
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.read().split("\n")
     return "line-gone" if locate(lines, row) is None else "proof on record"
@@ -420,7 +427,11 @@ def prove_row(row, jobs, timeout):
         return "line-gone"
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    # the row's job, then its jobs on other builds and the proofs of its assumptions
+    # the row's job, then its jobs on other builds and the proofs of its assumptions; a job that
+    # the status names and the tree lacks fails the row, as the proof would then rest on less
+    missing = [name for name in named_jobs(row) if not os.path.exists(os.path.join(target, name))]
+    if missing:
+        return f"not proved (no job {', '.join(missing)})"
     others = sorted(name for name in os.listdir(target) if name.startswith(f"{row['id']}_"))
     for name in [f"{row['id']}.eqy"] + [name for name in others if name.endswith(".eqy")]:
         outcome = prove_equivalence(target, name, jobs, timeout)
