@@ -665,7 +665,7 @@ Performance
        bounds the latency from above and is held to the same 32,000 cycles.
      - not measured here
    * - cycles of that job by phase and iteration, taken from the states of the sequencer and of
-       ``ust_pwr``, which must add up to the latency
+       ``ust_pwr``, with a phase for every cycle from the descriptor AR to the last B
      - ``test_review.test_latency_full_size`` (logged)
      - not measured here
    * - ``ust_user`` finishes one user of 4 rows and 16 layers every 64 cycles, and its last two

@@ -244,7 +244,7 @@ class Phases:
         total = sum(job_rows.values()) + sum(sum(row.values()) for row in iteration_rows.values())
         lines.append("%-24s%s%9d" % ("total", blank, total))
         log.info("cycles by phase from the descriptor AR to the last B\n%s", "\n".join(lines))
-        return total
+        return job_rows.get("not sampled", 0)
 
 
 # the model's probes that a rule of the search made infeasible, as (iteration, probe, cause)
@@ -477,7 +477,8 @@ async def test_latency_full_size(dut):
     bound = times.b[-1] - push_start
     bench.log.info("latency bound %d cycles from the PUSH handshake (AW %d, W %d) to the last B, target %d",
                    bound, push[0][0], push[0][1], LATENCY_TARGET)
-    assert phases.report(times.ar[0], times.b[-1], bench.log) == latency
+    unsampled = phases.report(times.ar[0], times.b[-1], bench.log)
+    assert unsampled == 0, f"{unsampled} cycles of the job have no phase"
     report(failures)
 
     # a job stopped early by the guard would understate the figure
