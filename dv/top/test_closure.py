@@ -216,7 +216,9 @@ async def test_start_v_by_guard(dut):
         assert threshold == 0.0 or conv > 0.03 * scale, "the convergence test would not stop the job"
         assert probe_margin(expected.iterations[0].search, job.power) > 0.05, "a probe of the model is near P"
         assert expected.status & um.BIT_START_V
-        failures += await bench.run_jobs([job], strict_bits=[STRICT_ALL])
+        bench.ram.written.clear()
+        pushed = await bench.push_all([job])
+        failures += await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL])
     report(failures)
     bench.assert_clean()
 
@@ -234,7 +236,9 @@ async def test_search_fail(dut):
     assert lowest > 2.0**136, f"||X||^2 of a probe only {lowest:.3g}"
     want = um.BIT_SEARCH_FAIL | um.BIT_START_V | um.BIT_MU0_INFEASIBLE
     assert expected.status & want == want, f"model status {expected.status:#x}"
-    report(await bench.run_jobs([job], strict_bits=[STRICT_ALL]))
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
 
@@ -293,7 +297,9 @@ async def test_search_fail_after_pushed_search(dut):
     assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
     assert expected.n == 2 and expected.emit == 2 and expected.mu == first.mu
 
-    report(await bench.run_jobs([job], strict_bits=[STRICT_ALL]))
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
 
