@@ -461,6 +461,10 @@ def prove_equivalence(target, name, jobs, timeout):
 
 def prove_assumption(target, name, timeout):
     """Run a SymbiYosys proof of an assumption that the row's equivalence job rests on."""
+    # a bounded run passes with the same status word, so only a job in prove mode counts
+    with open(os.path.join(target, name)) as handle:
+        if not re.search(r"^mode\s+prove\s*$", handle.read(), re.MULTILINE):
+            return "not in prove mode"
     try:
         result = subprocess.run(["sby", "-f", name], cwd=target, capture_output=True, text=True,
                                 timeout=timeout)
