@@ -813,7 +813,8 @@ nothing to the coverage figures.
 Release 1.0
 -----------
 
-Release 1.0 is the revision whose README states it. On commit b8af6af ``make ci`` passed
-through ``.ci/run`` on a clean clone, and ``make synth`` and ``make accuracy`` ran to their end,
-with the two missed targets listed in the README's known issues. ``make pnr`` passed on commit
-58fca9e, whose RTL, constraints, layout scripts and gate-level tests are those of the release.
+Release 1.0 is the revision whose README states it. ``make ci`` passed through ``.ci/run`` on a
+clean clone on commits b8af6af and 8ec7c18, and ``make synth`` and ``make accuracy`` ran to
+their end on b8af6af, with the two missed targets listed in the README's known issues.
+``make pnr`` passed on commit 58fca9e, whose RTL, constraints, layout scripts and gate-level tests
+are those of the release.
