@@ -782,3 +782,423 @@ Latency
 The latency of a job is counted from the cycle the sequencer takes its descriptor from the queue
 to the write response of its last write. The target for the large build at M = 64, K = 16,
 N_k = 4, d_k = 1, I = 4, R = 6, with no AXI backpressure, is 32,000 cycles.
+
+Jacobi engine
+-------------
+
+Uster-JEV is a block of its own beside the precoder: a Jacobi eigen-decomposition engine for
+sounding covariance and beam reduction. Its top level is ``ust_jev``. It shares the precoder's
+number formats, arithmetic rules, register conventions and AXI conventions, and nothing else:
+its ports, registers, descriptor and memory layouts are its own and are specified in this
+section. Everything said of the precoder above holds for the engine only where this section
+refers to it.
+
+One job decomposes one Hermitian positive semidefinite covariance R of size M x M, with
+2 <= M <= 64. The engine loads R, runs one-sided cyclic Jacobi sweeps on its columns, and writes
+all M eigenvalues in descending order, the B_out leading eigenvectors and a result record. Every
+pass runs on the job's real M.
+
+Engine constants
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - value
+   * - M_max, largest matrix size
+     - 64
+   * - rotation lanes
+     - 16
+   * - AXI4 data width (bits)
+     - 256
+   * - descriptor queue and completion FIFO depth
+     - 16 each
+   * - largest sweep limit
+     - 15
+   * - build id
+     - 0x4a
+
+Engine ports
+~~~~~~~~~~~~
+
+The ports of ``ust_jev`` carry the same names, widths and directions as those of ``ust_top`` in
+the large build (``clk``, ``rst_n``, ``irq``, the AXI4-Lite slave ``s_axil_*`` with address 12
+and data 32, and the AXI4 master ``m_axi_*`` with address 32, data 256 and id 4). The master
+follows the precoder's rules: INCR bursts of full data width (``axsize`` = 5), at most 16 beats,
+never crossing a 4 KB boundary, ID 0, ``axcache`` = 0011, ``axprot`` = 000, ``axlock`` = 0, write
+strobes set for exactly the bytes defined below, and bytes whose strobe is off driven as zero. An
+SLVERR or DECERR response on any beat of a command counts as an error of that command.
+
+Reset of the engine is the precoder's reset rule word for word: while ``rst_n`` is low every
+ready and valid signal of both ports is held low and ``irq`` is low, reset is released inside the
+engine two clock edges after ``rst_n`` rises, and the register port raises its ready signals one
+cycle after the release. Reset empties the queue and the completion FIFO, clears every register
+and drops the job in flight with no completion. A dropped job's eigenvectors, eigenvalues and
+record may be partly written, and no byte outside those three areas is written. The column store
+is not cleared; every job writes each column slice that it reads.
+
+Engine registers
+~~~~~~~~~~~~~~~~
+
+The register map, access rules and collision outcomes are those of the precoder (the registers
+section above), with these differences:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x55534a45
+     - identification, telling the engine from the precoder
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 0x10201040
+     - [7:0] M_max (64), [15:8] rotation lanes (16), [23:16] AXI4 data width in bytes (32),
+       [31:24] queue depth (16)
+   * - 0x008
+     - ``BUILD2``
+     - RO
+     - 0x00004a10
+     - [7:0] completion FIFO depth (16), [15:8] build id (0x4a)
+   * - 0x018
+     - ``PUSH``
+     - WO
+     - 
+     - descriptor address, refused with SLVERR when the queue already holds 16 entries or when
+       bits [5:0] of the address are not zero
+   * - 0x01c
+     - ``QLEVEL``
+     - RO
+     - 0
+     - [4:0] descriptors waiting in the queue, 0 to 16, not counting the job in flight
+
+``CTRL`` (0x010), ``STATUS`` (0x014), ``COMP_STATUS`` (0x020), ``COMP_POP`` (0x024), ``IRQ_EN``
+(0x028), ``IRQ_STATUS`` (0x02c) and ``ERROR`` (0x030) have the precoder's fields, with a
+completion FIFO of 16 entries. The engine takes no job ahead of the one in flight, so clearing
+``ENABLE`` lets only the running job finish. The collision outcomes listed for the precoder hold
+with 16 in place of 32.
+
+Engine jobs
+~~~~~~~~~~~
+
+A job is described by a descriptor of 64 bytes at a 64-byte aligned address. Software writes the
+descriptor and R into memory and writes the descriptor address to ``PUSH``. The engine runs one
+job at a time in queue order. For each job it reads the descriptor, validates it, reads R,
+computes, writes the eigenvectors, then the eigenvalues, then the record, waits for every write
+response, and then adds ``{tag, status}`` to the completion FIFO and sets ``IRQ_STATUS[0]``. The
+descriptor of the next job is read only after that. Every descriptor pushed and not dropped by a
+reset completes exactly once, in push order. When the completion FIFO is full the engine waits
+before it retires the next job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [6:0]
+     - M, matrix size
+   * - 0
+     - [14:8]
+     - B_max, most eigenvectors to emit
+   * - 0
+     - [19:16]
+     - S, sweep limit
+   * - 1
+     - [15:0]
+     - tag, returned in the completion and the record
+   * - 2
+     - 
+     - f, energy fraction of the beam rule (wide), zero turns the rule off
+   * - 3
+     - 
+     - tau, rotation threshold (wide)
+   * - 4
+     - 
+     - R address
+   * - 5
+     - 
+     - eigenvector address
+   * - 6
+     - 
+     - eigenvalue address
+   * - 7
+     - 
+     - record address
+
+Words 8 to 15 and unlisted bits are ignored. The defaults of the accuracy campaign are S = 8 and
+tau = 2^-16.
+
+Engine validation
+~~~~~~~~~~~~~~~~~
+
+A descriptor that breaks a rule below is rejected with the lowest-numbered reason that applies.
+Nothing more is read for it, nothing is computed, its record is written unless reason 9 applies,
+and it retires in its turn. The next job is not disturbed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - rule broken
+   * - 1
+     - 2 <= M <= 64
+   * - 2
+     - 1 <= B_max <= M
+   * - 3
+     - 1 <= S <= 15
+   * - 4
+     - f is zero (exponent field 0, whatever its sign and fraction), or positive, finite and at
+       most 1 (sign 0, exponent 1 to 254, and the word at most 0x3f800000)
+   * - 5
+     - tau is zero, or positive and finite
+   * - 6
+     - R address 64-byte aligned
+   * - 7
+     - eigenvector address 64-byte aligned
+   * - 8
+     - eigenvalue address 64-byte aligned
+   * - 9
+     - record address 64-byte aligned; such a job retires through the completion FIFO only
+
+Covariance and results in memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+R and the eigenvectors use the precoder's block-floating element (I in bits [15:0], Q in bits
+[31:16], value (I + jQ) 2^(e - 15) with e the signed exponent byte of the row or column).
+
+.. list-table::
+   :header-rows: 1
+
+   * - area
+     - byte offset
+     - contents
+   * - R (M x M), at the R address
+     - r
+     - exponent of row r, for r = 0 to M-1
+   * - 
+     - 64 + 4 (r M + m)
+     - element R[r, m]
+   * - eigenvectors (M x B_out), at the eigenvector address
+     - l
+     - exponent of column l, for l = 0 to B_out-1
+   * - 
+     - 64 + 4 (l M + m)
+     - element m of eigenvector l
+   * - eigenvalues, at the eigenvalue address
+     - 4 i
+     - eigenvalue i (wide), for i = 0 to M-1
+   * - record, at the record address
+     - 4 w
+     - record word w, for w = 0 to 15
+
+The read of R covers the 64-byte exponent area and the elements up to and including the beat
+that holds the last element byte: 64 + 32 ceil(4 M^2 / 32) bytes. Bytes read and not used are
+ignored. The engine uses every element of R, both triangles included. The engine writes with strobes on bytes 0 to B_out-1
+and 64 to 64 + 4 B_out M - 1 of the eigenvector area, bytes 0 to 4M-1 of the eigenvalue area and
+the 64 bytes of the record, and on no other byte.
+
+Engine record and status
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - status word
+   * - 1
+     - [15:0] tag
+   * - 2
+     - e_max, the scale exponent, as a signed byte sign-extended to 32 bits
+   * - 3
+     - [3:0] sweeps run
+   * - 4
+     - [10:0] pairs rotated in the last sweep run
+   * - 5
+     - largest |gamma| / sqrt(alpha beta) over the pairs of the last sweep run (wide)
+   * - 6
+     - [6:0] B_out
+   * - 7
+     - fraction of the eigenvalue sum held by the B_out emitted eigenvalues (wide)
+   * - 8 to 15
+     - zero
+
+A job that never computes (REJECTED or READ_ERROR) has a record whose words 2 to 15 are zero and
+whose status bits 16 to 19 are clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - [3:0]
+     - code
+     - 0 OK, 1 REJECTED, 2 DESC_ERROR, 3 READ_ERROR, 4 WRITE_ERROR
+   * - [15:8]
+     - reason
+     - reject reason, zero otherwise
+   * - 16
+     - CONVERGED
+     - the last sweep run rotated no pair
+   * - 17
+     - NOT_CONVERGED
+     - the sweep limit was reached and the last sweep rotated at least one pair
+   * - 18
+     - NOT_PSD
+     - a diagonal element of R has a negative real part
+   * - 19
+     - RANK_DEFICIENT
+     - an emitted eigenvector has a zero-norm column, and was emitted as zeros
+
+Every job that computes has exactly one of CONVERGED and NOT_CONVERGED set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+     - status code
+   * - any validation rule broken
+     - nothing is read or computed, the record is written unless reason 9 applies
+     - REJECTED
+   * - error response while reading the descriptor
+     - no record is written, the tag in the completion is zero
+     - DESC_ERROR
+   * - error response while reading R
+     - nothing is computed, no eigenvector or eigenvalue is written, the record is written
+     - READ_ERROR
+   * - error response on an eigenvector or eigenvalue write
+     - the remaining stores and the record are still written, with every field of the job
+     - WRITE_ERROR
+   * - error response on the record write
+     - the completion carries WRITE_ERROR with reason 0 and the job's status bits
+     - WRITE_ERROR
+
+Engine memory access order
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine reads and writes memory in five commands per job, run one at a time in this order:
+descriptor read (64 bytes), R read, eigenvector store (one beat holding the column exponents,
+then the elements from offset 64), eigenvalue store, record write. A command is left out where
+the outcomes above say so. Each command is split into bursts of at most 16 beats that also end at
+a 4 KB boundary, issues up to 8 bursts before their data or responses return, and starts only
+after every R beat or B response of the command before it has been received. The next job's
+descriptor read is issued only after the completion of the job before it is in the FIFO.
+
+Loading R
+~~~~~~~~~
+
+Let e_max be the largest row exponent among rows 0 to M-1 of R. The load forms the working matrix
+A with column j equal to row j of R conjugated and scaled by 2^-e_max: element m of column j is
+(I - jQ) 2^(e_j - e_max - 15), with e_j the exponent of row j, converted exactly to the wide
+format, except that a part below 2^-126 in magnitude becomes zero. The imaginary part of every
+diagonal element is taken as zero. NOT_PSD is set when the I of any diagonal element R[j, j] is
+negative. Every part of A is at most 1 in magnitude. For Hermitian R, A is R scaled by 2^-e_max,
+and the eigenvalues that the engine emits are those of A. Software multiplies them by 2^e_max
+(record word 2).
+
+Sweeps
+~~~~~~
+
+M' is M rounded up to even. For odd M, column M of A is a zero pad column. The engine runs
+one-sided cyclic Jacobi on the columns a_0 to a_(M'-1).
+
+A step rotates the M'/2 disjoint pairs of an arrangement of the column indices in a top row
+t[0..P-1] and a bottom row b[0..P-1], P = M'/2, pair i being (p, q) = (t[i], b[i]). The first step
+of the first sweep starts from t[i] = 2i, b[i] = 2i + 1. After each step the arrangement moves
+as follows (all on the values before the move), for P >= 2:
+
+- t[0] stays.
+- t[1] takes b[0], and t[i] takes t[i-1] for 2 <= i <= P-1.
+- b[P-1] takes t[P-1], and b[i] takes b[i+1] for 0 <= i <= P-2.
+
+For P = 1 the single pair (0, 1) never moves. A sweep is M' - 1 steps, in which every pair of
+distinct columns meets exactly once, and it ends with the arrangement it started from.
+
+For a pair (p, q) the engine forms alpha = ||a_p||^2, beta = ||a_q||^2 and gamma = a_p^H a_q from
+the columns as they stand at that step. The pair is rotated when |gamma|^2 > tau^2 alpha beta,
+otherwise it is left as it is. A pair with the pad column is never rotated and never counted. A
+rotation replaces the columns by
+
+  a_p' = c a_p - conj(s) a_q,   a_q' = s a_p + c a_q
+
+with c real and s complex. With d = beta - alpha, h = sqrt(d^2 + 4 |gamma|^2) and
+q = 1 / sqrt(2 h (h + |d|)), the exact rotation is c = (h + |d|) q and s = sign(d) 2 q gamma,
+with sign(0) = +1. It makes the new pair orthogonal, and its angle is at most pi/4. When
+4 |gamma|^2 < 2^-24 d^2 the engine sets c to exactly one. The engine's c and s, formed in the
+wide format from its rounded alpha, beta and gamma, obey these bounds:
+
+- |c^2 + |s|^2 - 1| <= 2^-22 for every rotation,
+- the mean of c^2 + |s|^2 - 1 over many rotations of random pairs is within 2^-25 of zero,
+- c and each part of s are within 2^-21 of the exact values for the same alpha, beta and gamma,
+  apart from the rule that sets c to one.
+
+Each rotated element is formed in the wide format from products and sums rounded as the
+arithmetic rules say. Elements at or above M are zero and stay zero.
+
+The job stops after the first sweep that rotated no pair, with CONVERGED, or after sweep S,
+with NOT_CONVERGED when sweep S rotated any pair and CONVERGED when it did not. The rotation
+count and the largest ratio |gamma| / sqrt(alpha beta) in the record are those of the last sweep
+run, over the pairs without the pad column (a pair with alpha or beta zero has ratio zero). The
+ratio is within 2^-20 of its exact value for the engine's alpha, beta and gamma.
+
+With tau = 0 every pair that is not exactly orthogonal rotates, and rounding keeps pairs
+rotating, so the job runs to its sweep limit. The smallest useful threshold is about M 2^-24,
+the rounding of gamma for an orthogonal pair (2^-18 at M = 64): below it some pairs keep
+rotating until the limit.
+
+Eigenvalues, ranking and the beam rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last sweep the engine recomputes alpha_c = ||a_c||^2 of every column c < M from the
+final columns (within 2^-20 of the exact sum of their stored elements, relative) and sets
+sigma_c = sqrt(alpha_c), within 2 ulp. The columns are ranked by sigma_c in descending order,
+equal values by ascending column index, and eigenvalue i is the sigma of rank i. For positive
+semidefinite R these are the eigenvalues of A. For an indefinite or non-Hermitian R the engine
+still runs to its end and returns the singular values and left singular vectors of R^H (scaled),
+and NOT_PSD tells software which case it was when a diagonal is negative.
+
+The number of emitted eigenvectors B_out is B_max when f is zero. Otherwise, with S_b the sum of
+the b largest eigenvalues, accumulated in rank order in the wide format, B_out is the smallest b
+from 1 to B_max for which S_b >= f S_M, where f S_M is one rounded product, or B_max when there is
+none. Record word 7 is S_(B_out) / S_M within 4 ulp, or zero when S_M is zero.
+
+Eigenvector l is the column of rank l scaled by 1/sigma: each part is the wide product of the
+stored part and the engine's 1/sigma (within 2 ulp of 1/sqrt(alpha_c)), rounded once. A column
+whose sigma is zero is emitted as zeros with exponent zero and sets RANK_DEFICIENT. The column is
+converted to block-floating form by the precoder's rule for V: with E_max the largest biased
+exponent among the parts of the scaled column, its exponent is E_max - 126 and each part becomes
+round-to-nearest-even(x 2^(15 - e)), saturated to -32768 to 32767.
+
+Engine accuracy
+~~~~~~~~~~~~~~~
+
+For a positive semidefinite R loaded as above, run with S = 8 and tau = 2^-16, and compared with
+scipy.linalg.eigh of the loaded A in float64, every job meets these bounds:
+
+- every eigenvalue within 2^-14 lambda_max of the matching |lambda| from eigh,
+- eigenvalues non-increasing,
+- the emitted eigenvectors E, taken back from block-floating form, orthonormal: every entry of
+  E^H E - I within 2^-11,
+- tr(E^H A E) at least (1 - 2^-12) times the sum of the B_out largest eigenvalues from eigh,
+- CONVERGED set.
+
+Engine performance
+~~~~~~~~~~~~~~~~~~
+
+With no backpressure, a job at M = 64, S = 8, tau = 0, B_max = 16 and f = 0 takes at most 75,000
+cycles from its descriptor AR handshake to the B response of its record write, and the same job
+at M = 32 at most 24,000 cycles. Over the sweeps of the M = 64 job the rotation lanes are busy at
+least 90% of the cycles.

@@ -1024,3 +1024,169 @@ needs a macro.
 
 Without ``ADDR_REG``, a read of ``ust_ram_1r1w`` in the cycle of a write to the same address
 returns the old data.
+
+Jacobi engine
+-------------
+
+The engine ``ust_jev`` has eight units. ``ust_jctl`` runs the job, ``ust_jdma`` moves every byte
+between memory and the engine, and the sweep core (``ust_jseq``, ``ust_jmem``, ``ust_jrot``,
+``ust_jang``) rotates the columns of A in place. ``ust_jout`` ranks the final columns and applies
+the beam rule. The engine shares the precoder's arithmetic library (``rtl/lib``), RAM wrappers
+and reset synchronizer (``rtl/ram``) and its formats (``ust_fmt.vh``). Its own constants are in
+``ust_jev.vh``, and its file list is ``rtl/ust_jev.f``.
+
+::
+
+  AXI4-Lite --> ust_jctl --(job, commands, done)--> every unit
+                   |
+                   +--> ust_jdma <==> AXI4 master
+                           | slices in (load)           ^ eigenvector slices, eigenvalues, record
+                           v                            |
+  ust_jseq --reads--> ust_jmem ==slices==> ust_jrot (16 lanes, Gram) --alpha, beta, gamma--> ust_jang
+     ^                   ^                     |  ^                                            |
+     |                   +------ writes -------+  +------------------- c, s -------------------+
+     +-- order, 1/sigma -- ust_jout <-- norms, largest parts, sigma, 1/sigma
+
+Job sequence
+~~~~~~~~~~~~
+
+``ust_jctl`` takes an entry when ``ENABLE`` is set, the queue is not empty and no job is in
+flight, and issues the DMA commands and the core run in this order: descriptor read, validation,
+R load, core run, eigenvector store, eigenvalue store, record write, completion. Each step starts
+after the one before reports done. The core run covers the first Gram pass, the sweeps, the norm
+pass and the ranking, and ends when ``ust_jout`` reports done. The eigenvector store pulls the
+scale pass from the core.
+
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+Every signal below is driven by the unit whose prefix it carries. Pulses are one cycle wide. Job
+fields (``jctl_job_*``) are stable from the cycle before the first command of a job to the
+completion. Complex values are a real part in the low half and an imaginary part in the high
+half. A slice is 32 complex wide elements, element e in bits [64e+63:64e].
+
+Commands of ``ust_jctl`` to ``ust_jdma``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``jctl_cmd_valid``, ``jdma_cmd_ready``
+     - 1
+     - command handshake; one command at a time
+   * - ``jctl_cmd_op``
+     - 3
+     - ``UST_JCMD_DESC``, ``_LOAD``, ``_VEC``, ``_VAL`` or ``_REC``
+   * - ``jctl_cmd_addr``
+     - 32
+     - the command's address (descriptor, R, eigenvector, eigenvalue or record)
+   * - ``jctl_job_m``, ``jctl_job_bout``
+     - 7
+     - M, and B_out for the eigenvector store (from ``ust_jout``)
+   * - ``jctl_rec_data``
+     - 512
+     - the record, word w in bits [32w+31:32w], for ``_REC``
+   * - ``jdma_cmd_done``, ``jdma_cmd_err``
+     - 1
+     - the command has ended, with every R beat or B response in; ``err`` with ``done`` when a
+       response was SLVERR or DECERR
+   * - ``jdma_desc_data``
+     - 512
+     - the descriptor, valid from ``done`` of ``_DESC`` to the next command
+   * - ``jdma_load_emax``, ``jdma_load_not_psd``
+     - 8, 1
+     - e_max and the negative-diagonal flag, valid from ``done`` of ``_LOAD``
+
+Column store writes by the load (``ust_jdma`` to ``ust_jmem``): ``jdma_mem_we``,
+``jdma_mem_addr`` (7 bits, 2 x column + slice) and ``jdma_mem_data`` (one slice). The load writes
+slices 0 to ceil(M/32) - 1 of columns 0 to M' - 1, with zeros past element M - 1 and the whole pad
+column for odd M, and nothing else.
+
+Core run (``ust_jctl`` to ``ust_jseq``, ``ust_jang``, ``ust_jout``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``jctl_run_start``
+     - 1
+     - pulse: start the first Gram pass of a loaded job
+   * - ``jctl_job_sweeps``, ``jctl_job_tau``, ``jctl_job_bmax``, ``jctl_job_frac``
+     - 4, 32, 7, 32
+     - S, tau, B_max and f
+   * - ``jseq_sweeps_run``, ``jseq_rotations``, ``jseq_ratio``, ``jseq_converged``
+     - 4, 11, 32, 1
+     - record fields of the last sweep run, valid from ``jout_done``
+   * - ``jout_done``
+     - 1
+     - pulse: ranking and beam rule complete, every ``jout_*`` result valid until the next run
+   * - ``jout_bout``, ``jout_fraction``, ``jout_rank_deficient``
+     - 7, 32, 1
+     - B_out, record word 7, RANK_DEFICIENT
+   * - ``jout_eig``
+     - 2048
+     - the M eigenvalues in rank order, rank i in bits [32i+31:32i], zero past M - 1
+   * - ``jout_vexp``
+     - 512
+     - the exponent bytes of the B_out emitted columns in rank order, zero past B_out - 1
+
+Eigenvector stream (core to ``ust_jdma``): ``jdma_vec_start`` (pulse, after the header beat is
+formed from ``jout_vexp``) starts the scale pass. The core sends the ceil(M/32) slices of each
+emitted column in rank order as ``jrot_vec_valid`` with ``jrot_vec_data`` (one slice, zeros past
+M - 1). It may have at most ``UST_JEV_VEC_CREDITS`` slices sent and not yet returned by a
+``jdma_vec_credit`` pulse, and it starts with all credits.
+
+Rotation requests (``ust_jrot`` to ``ust_jang``), at most one a cycle, never refused:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``jrot_gram_valid``
+     - 1
+     - a pair's Gram entries are complete
+   * - ``jrot_gram_pair``
+     - 5
+     - the pair's index i in its step
+   * - ``jrot_gram_pad``
+     - 1
+     - the pair holds the pad column, or the pass is the first Gram pass that only forms sums:
+       the result is the identity and is not counted
+   * - ``jrot_gram_alpha``, ``jrot_gram_beta``, ``jrot_gram_gamma``
+     - 32, 32, 64
+     - alpha, beta and gamma
+   * - ``jang_rot_valid``, ``jang_rot_pair``
+     - 1, 5
+     - the result of one request, in request order
+   * - ``jang_rot_apply``
+     - 1
+     - the threshold test passed and the pair is not a pad pair
+   * - ``jang_rot_c``, ``jang_rot_s``
+     - 32, 64
+     - c and s, exactly one and zero when ``apply`` is low
+   * - ``jang_rot_ratio``
+     - 32
+     - |gamma| / sqrt(alpha beta), zero for a pad pair or when alpha or beta is zero
+
+Norm pass (``ust_jrot`` to ``ust_jang`` and ``ust_jout``, one column a cycle at most):
+``jrot_norm_valid``, ``jrot_norm_col`` (6), ``jrot_norm_alpha`` (32) and ``jrot_norm_maxpart``
+(32, the largest magnitude among the parts of the column, as a non-negative wide value).
+``ust_jang`` answers in request order with ``jang_sig_valid``, ``jang_sig_col``,
+``jang_sig_sigma`` and ``jang_sig_inv`` (sigma and 1/sigma, both +0 when alpha is zero). A
+rotation request and a norm request never come in the same cycle. ``jseq_rank_start`` (pulse)
+tells ``ust_jout`` that every sigma of columns 0 to M - 1 has arrived.
+
+Scale pass (``ust_jout`` to the core): ``jout_order`` (384 bits, the column index of rank r in
+bits [6r+5:6r]) and ``jout_inv`` (2048 bits, the 1/sigma of rank r in bits [32r+31:32r]).
+
+Column store ports (``ust_jmem``): one slice written a cycle (from ``ust_jdma`` during the load,
+from ``ust_jrot`` during the core run, never both in a cycle) and one slice read a cycle for
+``ust_jseq`` (``jseq_mem_re``, ``jseq_mem_addr``), whose data ``jmem_rd_data`` follows the address
+by ``UST_JEV_MEM_RD_LAT`` cycles. A read of a slice in the cycle of a write to the same slice is
+never issued.
