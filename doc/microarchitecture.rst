@@ -1156,8 +1156,9 @@ Rotation requests (``ust_jrot`` to ``ust_jang``), at most one a cycle, never ref
      - the pair's index i in its step
    * - ``jrot_gram_pad``
      - 1
-     - the pair holds the pad column, or the pass is the first Gram pass that only forms sums:
-       the result is the identity and is not counted
+     - the pair holds the pad column: the result is the identity and is not counted. The
+       requests made during the first Gram pass are ordinary requests for the pairs of the first
+       step; only the rotations that pass applies are the identity
    * - ``jrot_gram_alpha``, ``jrot_gram_beta``, ``jrot_gram_gamma``
      - 32, 32, 64
      - alpha, beta and gamma
