@@ -653,9 +653,19 @@ Multiplier search
 ~~~~~~~~~~~~~~~~~
 
 A probe is infeasible when any pivot of A is at or below 2^-14 of that row's diagonal of A before
-elimination, when ||Y||_F^2, ||X||_F^2 or p saturates, or when ||Y||_F^2 > 2^16 P. Nothing else
-makes a probe infeasible, and a saturated intermediate of the factorization is not tested on its
-own.
+elimination, when its factorization, forward or back substitution produces a saturated value
+anywhere (an element of a row, a pivot, a reciprocal, an element of Y or X, or a norm), whether
+or not that value reaches X, when p saturates, or when ||Y||_F^2 > 2^16 P. Nothing else makes a
+probe infeasible.
+
+Layer l is absent from a search when its diagonal B_ll is zero (exponent field 0). For every
+probe of that search (probe 0, the rounds and the final probe) the row and column of A of an
+absent layer are those of the identity, and its row of D is zero. Its rows of Y and X are then
+zero, its pivot is one and never fails, and it adds nothing to ||Y||_F^2, ||X||_F^2, ||D||_F^2 or
+tr(B). The bounds of step 2 are computed from this system, so ||D||_F^2 covers the present layers
+only and the smallest diagonal of B is taken over the present rows. A single-stream user whose
+layer is absent gets a zero column of V = G^H X. When every layer is absent, p(0) = 0, so probe 0
+is feasible, mu = 0 and no rounds run.
 
 1. Probe 0 runs at mu = 0. When it is feasible and p(0) <= P, mu = 0 and the search ends.
 2. Otherwise the bracket is set. The upper bound is mu_hi = ||D||_F^2 / (4P), lowered to
@@ -663,7 +673,7 @@ own.
    infeasible, mu_hi is raised to 2^-13 of the largest diagonal element of B if that is larger,
    and MU0_INFEASIBLE is set. The lower bound is mu_lo = (p(0) - P) / (2 ||X_0||_F^2) when
    probe 0 was feasible. When probe 0 failed a pivot test, mu_lo is 2^-14 of the smallest
-   diagonal element of B among the rows up to and including the first failing row. When it was
+   diagonal element of B among the present rows up to and including the first failing row. When it was
    infeasible for another reason, mu_lo = 2^-24 tr(B). mu_lo is then clamped to at most mu_hi.
 3. Each of R rounds places three probes at the quarter points of [mu_lo, mu_hi] measured in the
    wide bit pattern: with a and b the patterns of mu_lo and mu_hi as unsigned integers, the
@@ -745,6 +755,10 @@ exactly in the term dG dG^H. In a probe, X is the solution, V = G^H X, and A = B
    * - decision
      - operand and threshold
      - rounding margin
+   * - absent layer l
+     - ||g_l||^2, the float64 sum of row l of G, against 2^-126
+     - 2M 2^-126, because the block's B_ll is zero whenever each of the 2M real products of its
+       sum flushes on its own
    * - pivot test of row j
      - d_j against 2^-14 a_jj
      - 2 ||G_j^H w|| e(w) + e(w)^2, where G_j holds rows 0 to j of G, w = [-A_j^-1 a_j; 1],

@@ -355,21 +355,24 @@ two cycles apart. The job context must hold while probes are in flight.
      - ||Y||_F^2 and ||X||_F^2
    * - ``chol_infeasible``
      - 1
-     - a pivot failed its relative test, or ||Y||_F^2 or ||X||_F^2 saturated
+     - a pivot failed its relative test, a value the probe wrote or landed saturated, or
+       ||Y||_F^2 or ||X||_F^2 saturated
    * - ``chol_pivot_fail``
      - 1
      - a pivot failed its relative test
    * - ``chol_min_diag``
      - 32
-     - smallest diagonal element of B over rows 0 to the first failing row
+     - smallest diagonal element of B over the present rows from 0 to the first failing row
    * - ``chol_trace``, ``chol_max_diag``, ``chol_dnorm``
      - 32 each
-     - tr(B), the largest diagonal element of B, ||D||_F^2
+     - tr(B), the largest diagonal element of B, ||D||_F^2 of the present rows
 
 ``chol_infeasible`` covers the solver's part of the infeasibility rule of the interface
 specification ("Multiplier search"), and ``ust_pwr`` adds a saturated p and ||Y||_F^2 > 2^16 P.
-When no pivot fails, ``chol_min_diag`` is the smallest diagonal element over all rows. The
-results hold from one ``chol_done`` to the next.
+When no pivot fails, ``chol_min_diag`` is the smallest diagonal element over all present rows,
+and saturation when every row is absent. Absent layers (a zero diagonal of B) are solved as the
+interface specification has them, so ``ust_pwr`` forms its bounds from these results with no
+test of its own. The results hold from one ``chol_done`` to the next.
 
 ``pwr_x_slot`` names the incumbent, the slot holding the X of the probe at the bracket's upper
 end, and no probe is ever started into it. Before an incumbent exists it names slot 3, which
@@ -652,6 +655,20 @@ grant 5 cycles before, and no probe of the load is granted an op while the load 
 diagonal goes to the pivot unit of each probe of the load as d_0, and row 0 is P_0. The first op of
 step 0 therefore waits for the end of the load, about L / 2 cycles after P_0 lands.
 
+A GRAM row whose own diagonal B_ii has exponent field 0 belongs to an absent layer. The load
+decodes this from the diagonal it already picks for tr(B) and packs the row as the identity row:
++0 in the Y lanes and the lanes past the diagonal, 1.0 on the diagonal lane, with no mu added
+(``load_absent`` zeroes the adder's mu operand a cycle later). The probe's D norm takes +0 for
+the row, and each probe of the load keeps the row in an absent mask (``chol_absent``). A forward
+op whose target is absent enters the row unit with an all-zero lane mask (``chol_en_absent``),
+so the row passes unchanged and stays the identity row, its pivot is 1 and its Y and X rows stay
+zero. The entries of column i in the rows above an absent row i are not cleared at the load,
+because row i arrives after them. They are used only by ops on target i, which pass their row
+unchanged, and by back ops of step i, whose z_i is zero, so they never reach a pivot, Y, X or a
+norm. For a Gram matrix each of them is at most sqrt(B_jj) times a row of G whose products all
+flush, so none saturates. A B driven at the unit's ports that is not a Gram matrix can put a
+saturated u_ji there, and the saturation flag below then marks the probe infeasible.
+
 Back substitution
 ^^^^^^^^^^^^^^^^^
 
@@ -691,11 +708,17 @@ pivot row and ||X||_F^2 from each x row. A probe finishes when every x row is wr
 drained and no write is pending. Finished probes retire one at a time through the result registers,
 and each done pulse is followed by a quiet cycle.
 
-``chol_infeasible`` is set when a pivot fails its test or when ||Y||_F^2 or ||X||_F^2
-saturates. A saturated row result, scaled row or fetched multiplier is not flagged on its own. A
-saturated entry of Y or X saturates its norm, and a saturated U entry reaches X unless the z it
-multiplies is zero. The probe runs to its end in every case, so the interleave of the others is
-never disturbed.
+``chol_infeasible`` is set when a pivot fails its test, when ||Y||_F^2 or ||X||_F^2 saturates,
+or when the probe's saturation flag is set. The flag is sticky for the probe and cleared at its
+start. Every A row and X row that the probe writes (load rows, row unit results, scaled pivot
+rows, Y rows and x rows) and every row unit result that lands without a write (the first op of
+each forward and back step) is checked for an exponent field of 255 on each real part. The
+checks are registered lane by lane (``chol_sat_a``, ``chol_sat_x``, ``chol_sat_land``) and ORed
+into the flag (``chol_sat_seen``) a cycle later, so they add no logic to the write ports or the
+landing path, and a probe finishes only once the cycle after its last write has passed
+(``chol_sat_pend``). Pivots are checked as lanes of their landing rows. A saturated reciprocal
+comes only from a pivot that fails its test, which sets the pivot-fail flag. The probe runs to
+its end in every case, so the interleave of the others is never disturbed.
 
 Failed pivot
 ^^^^^^^^^^^^
@@ -710,7 +733,9 @@ its threshold side by side, each in a ``ust_fp_recip_rsqrt`` of its own, and the
 picks the pair at the output. A failed pivot therefore takes r_k and q_k of the threshold, the
 probe's pivot-fail flag is set, and elimination goes on with that r_k and q_k. A threshold of +0
 gives r_k = q_k = saturation, which the flag already covers. ``chol_min_diag`` is the smallest
-B[j, j] over rows 0 to the first failing row, or over all rows when none fails.
+B[j, j] of the present rows from 0 to the first failing row, or of all present rows when none
+fails. The diagonal array holds an absent row's B[j, j] as saturation, so the running minimum
+passes over it.
 
 Reset
 ^^^^^
@@ -775,6 +800,12 @@ a done pulse by a cycle.
      - B_kk of the row leaving the pivot unit
      - a cycle ahead, for the running minimum, from a diagonal array that the probe's load
        wrote long before
+   * - ``chol_sat_a``, ``chol_sat_x``, ``chol_sat_land``
+     - the saturation check of each real part of a written or landing row
+     - in the cycle of the write or landing, ORed into ``chol_sat_seen`` in the next
+   * - ``chol_en_absent``
+     - the op's target is an absent row
+     - with the op fields, so the lane mask gains one AND behind a register
 
 The arbiter forms both grants as one-hot masks of the three probes, with urgency and the
 round-robin pointer decoded flat. Each lane of a row unit picks its own multiplier and
