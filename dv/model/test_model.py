@@ -168,8 +168,11 @@ def test_probe_norm_and_saturation_rules():
     assert um.probe(b_mat, d_mat, 0.0, 2.0**-5).feasible
     pr = um.probe(b_mat, d_mat, 0.0, 2.0**-5 * (1.0 - 2.0**-20))
     assert not pr.feasible and pr.cause == "norm"
-    pr = um.probe(np.eye(2) * 1e-38, d_mat, 0.0, 1e300)
+    pr = um.probe(np.eye(2) * 2e-38, d_mat, 0.0, 1e300)
     assert not pr.feasible and pr.cause == "saturation"
+    # below 2^-126 both layers are absent, and p = 0
+    pr = um.probe(np.eye(2) * 1e-38, d_mat, 0.0, 1e300)
+    assert pr.feasible and pr.p == 0.0 and not np.any(pr.x)
 
 
 def test_search_quarter_points_on_bit_patterns():

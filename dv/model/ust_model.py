@@ -330,13 +330,14 @@ class Decision:
     def __str__(self):
         i, probe_no, kind, row = self.key
         where = f"iteration {i}" + (f" probe {probe_no}" if probe_no >= 0 else "")
-        where += f" row {row}" if kind == "pivot" else ""
+        where += f" row {row}" if kind in ("pivot", "absent") else ""
         return (f"{kind} at {where}: {self.operand:.6g} against {self.threshold:.6g}, margin {self.margin:.3g}, "
                 f"{DECISION_TEXT[kind]} {'true' if self.fired else 'false'}")
 
 
 DECISION_TEXT = {
     "pivot": "pivot at or below the floor",
+    "absent": "layer absent",
     "norm": "||Y||^2 above 2^16 P",
     "power": "p at or below P",
     "guard": "sum-rate fell",
@@ -385,11 +386,26 @@ class Probe:
     p_margin: float = np.inf
 
 
-# one solve of (B + mu I) X = D with the three infeasibility tests; with decisions and G the
-# pivot and norm tests report where they are open
-def probe(b_mat, d_mat, mu, budget, g=None, decisions=None):
-    n = b_mat.shape[0]
-    a = b_mat + mu * np.eye(n)
+# A layer whose diagonal of B is below 2^-126 (zero in the wide format) is absent: its row and
+# column of A are those of the identity and its row of D is zero, so its rows of Y and X are zero.
+def absent_layers(b_mat):
+    return np.real(np.diag(b_mat)) < bf.MIN_NORMAL
+
+
+def saturates(*values):
+    return any(np.any(np.abs(v) > bf.WIDE_MAX) for v in values)
+
+
+# one solve of (B + mu I) X = D with the infeasibility tests, on the present layers only; with
+# decisions and G the pivot and norm tests report where they are open
+def probe(b_mat, d_mat, mu, budget, g=None, decisions=None, absent=None):
+    if absent is None:
+        absent = absent_layers(b_mat)
+    rows = np.flatnonzero(~absent)
+    n = len(rows)
+    a = b_mat[np.ix_(rows, rows)] + mu * np.eye(n)
+    d_kept = d_mat[rows, :]
+    g_kept = None if g is None else g[rows, :]
     low = np.zeros_like(a, dtype=np.complex128)
     tracked = decisions is not None and g is not None
     for j in range(n):
@@ -398,28 +414,33 @@ def probe(b_mat, d_mat, mu, budget, g=None, decisions=None):
         fails = not piv > floor
         # a pivot at or below zero cannot be followed past the test, so it is never open
         if tracked and piv > 0.0:
-            fails = decisions.decide("pivot", j, piv, floor, pivot_margin(g, a, low, j, mu), fails)
+            fails = decisions.decide("pivot", int(rows[j]), piv, floor,
+                                     pivot_margin(g_kept, a, low, j, mu), fails)
         if fails:
-            return Probe(mu, False, fail_row=j, cause="pivot")
+            return Probe(mu, False, fail_row=int(rows[j]), cause="pivot")
         low[j, j] = np.sqrt(piv)
         low[j + 1:, j] = (a[j + 1:, j] - low[j + 1:, :j] @ np.conj(low[j, :j])) / low[j, j]
-    y = solve_triangular(low, d_mat, lower=True)
-    x = solve_triangular(low.conj().T, y, lower=False)
-    y2 = power(y)
-    x2 = power(x)
-    p = y2 - mu * x2
+    with np.errstate(over="ignore", invalid="ignore"):
+        y = solve_triangular(low, d_kept, lower=True) if n else np.zeros((0, d_mat.shape[1]))
+        x_kept = solve_triangular(low.conj().T, y, lower=False) if n else y
+        y2 = power(y)
+        x2 = power(x_kept)
+        p = y2 - mu * x2
+    x = np.zeros(d_mat.shape, dtype=np.complex128)
+    x[rows, :] = x_kept
     result = Probe(mu, True, p, y2, x2, x)
-    if not (y2 <= bf.WIDE_MAX and x2 <= bf.WIDE_MAX and abs(p) <= bf.WIDE_MAX):
+    # a saturated value anywhere in the factor, Y, X or a norm
+    if saturates(low, y, x_kept, y2, x2, p) or not np.isfinite(p):
         result.feasible, result.p, result.cause = False, np.inf, "saturation"
         return result
     limit = SEARCH_LIMIT * budget
     fires = y2 > limit
     if tracked:
-        v = g.conj().T @ x
-        spread = g_spread(g, x)
+        v = g_kept.conj().T @ x_kept
+        spread = g_spread(g_kept, x_kept)
         margin = 2.0 * np.sqrt(power(v)) * spread + spread**2
         fires = decisions.decide("norm", 0, y2, limit, margin, fires)
-        result.p_margin = power_margin(b_mat, g, v, mu, spread)
+        result.p_margin = power_margin(b_mat[np.ix_(rows, rows)], g_kept, v, mu, spread) if n else 0.0
     if fires:
         result.feasible, result.p, result.cause = False, np.inf, "norm"
     return result
@@ -462,6 +483,19 @@ def f32_value(bits):
     return float(np.array(bits, dtype=np.uint32).view(np.float32))
 
 
+# The block's B_ll is zero when each of the 2M real products of its sum flushes, which may
+# happen for a float64 sum up to 2M 2^-126, so the absent rule is open up to there.
+def absent_decisions(b_mat, g, decisions):
+    absent = absent_layers(b_mat)
+    margin = 2.0 * g.shape[1] * bf.MIN_NORMAL
+    decisions.probe = -1
+    for layer in range(len(absent)):
+        total = power(g[layer, :])
+        absent[layer] = decisions.decide("absent", layer, total, bf.MIN_NORMAL, margin,
+                                         bool(absent[layer]))
+    return absent
+
+
 @dataclass
 class Search:
     mu: float
@@ -475,13 +509,16 @@ class Search:
 
 def search(b_mat, d_mat, budget, rounds, probe_fn=probe, g=None, decisions=None):
     probes = []
+    absent = absent_layers(b_mat)
+    if decisions is not None and g is not None:
+        absent = absent_decisions(b_mat, g, decisions)
 
     def run(mu):
         if decisions is None:
             pr = probe_fn(b_mat, d_mat, mu, budget)
         else:
             decisions.probe = len(probes)
-            pr = probe_fn(b_mat, d_mat, mu, budget, g=g, decisions=decisions)
+            pr = probe_fn(b_mat, d_mat, mu, budget, g=g, decisions=decisions, absent=absent)
         probes.append(pr)
         return pr
 
@@ -495,10 +532,10 @@ def search(b_mat, d_mat, budget, rounds, probe_fn=probe, g=None, decisions=None)
     if within(0, first):
         return Search(0.0, first.x, False, False, 0.0, 0.0, probes)
 
-    # bracket
-    diag = np.real(np.diag(b_mat))
+    # bracket, from the present layers only
+    diag = np.where(absent, 0.0, np.real(np.diag(b_mat)))
     trace_b = float(np.sum(diag))
-    mu_hi = power(d_mat) / (4.0 * budget)
+    mu_hi = power(d_mat[~absent, :]) / (4.0 * budget)
     mu0_infeasible = not first.feasible
     if first.feasible:
         mu_hi = min(mu_hi, trace_b * (np.sqrt(first.p / budget) - 1.0))
@@ -506,7 +543,8 @@ def search(b_mat, d_mat, budget, rounds, probe_fn=probe, g=None, decisions=None)
     else:
         mu_hi = max(mu_hi, 2.0**-13 * float(np.max(diag)))
         if first.cause == "pivot":
-            mu_lo = 2.0**-14 * float(np.min(diag[: first.fail_row + 1]))
+            lead = diag[: first.fail_row + 1][~absent[: first.fail_row + 1]]
+            mu_lo = 2.0**-14 * float(np.min(lead))
         else:
             mu_lo = 2.0**-24 * trace_b
     mu_hi = float(bf.wide(mu_hi))
