@@ -249,6 +249,7 @@ module ust_chol (
   wire [ENGINES-1:0] chol_ld_valid_owner;
   wire [IDX_W-1:0] chol_ld_row;
   wire [A_W-1:0] chol_ld_packed;
+  wire chol_ld_absent;
   wire [ENGINES*UST_L_MAX-1:0] chol_a_busy;
   wire [IDX_W-1:0] chol_ld_rows = chol_l[first_engine(chol_ld_want)];
   reg [UST_L_MAX-1:0] chol_ld_busy;
@@ -315,7 +316,8 @@ module ust_chol (
       .load_valid        (chol_ld_valid),
       .load_valid_owner  (chol_ld_valid_owner),
       .load_row          (chol_ld_row),
-      .load_packed       (chol_ld_packed)
+      .load_packed       (chol_ld_packed),
+      .load_absent       (chol_ld_absent)
   );
 
   // row operation requests
@@ -426,7 +428,7 @@ module ust_chol (
 
 
   // Every probe of a load takes unit 0's row with its own B_ii + mu on the
-  // diagonal lane, from an adder of its own.
+  // diagonal lane, from an adder of its own. An absent layer keeps its 1.
   reg [SUM_DEPTH:1] chol_dg_v[0:ENGINES-1];
   reg [IDX_W-1:0] chol_dg_lane[1:SUM_DEPTH];
   wire [IDX_W-1:0] chol_ld_lane = chol_ld_row + 1'b1;
@@ -446,6 +448,11 @@ module ust_chol (
   // The diagonal is registered before its adders, which makes up the adders'
   // one cycle short of the unit's tail and keeps the lane pick off them.
   reg [UST_CWIDE_W-1:0] chol_ld_diag_r;
+  reg chol_ld_absent_r;
+
+  always @(posedge clk) begin
+    chol_ld_absent_r <= chol_ld_absent;
+  end
 
   always @(posedge clk) begin
     chol_ld_diag_r  <= chol_ld_diag_in;
@@ -474,7 +481,7 @@ module ust_chol (
       ust_cadd u_diag (
           .clk(clk),
           .a  (chol_ld_diag_r),
-          .b  ({UST_WIDE_ZERO, chol_mu[engine]}),
+          .b  ({UST_WIDE_ZERO, chol_ld_absent_r ? UST_WIDE_ZERO : chol_mu[engine]}),
           .y  (diag_sum)
       );
 

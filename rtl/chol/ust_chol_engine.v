@@ -198,6 +198,18 @@ module ust_chol_engine (
     chol_bd_value <= chol_ld_bdiag;
   end
 
+  // absent layers, B_ii = 0, written by the load before any op is granted
+  wire chol_ld_absent = (exp_of(chol_ld_bdiag) == {UST_EXP_W{1'b0}});
+  reg [UST_L_MAX-1:0] chol_absent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_absent <= {UST_L_MAX{1'b0}};
+    end else if (chol_ld_arrive) begin
+      chol_absent[eng_ld_arrive_row[ROW_ADDR_W-1:0]] <= chol_ld_absent;
+    end
+  end
+
   // between the issue, pivot and back substitution pipelines, some read only by the checker
   wire [A_W-1:0] chol_a_rd_data = eng_a_rd_data;
   wire [X_W-1:0] chol_x_rd_data = eng_x_rd_data;
@@ -317,6 +329,7 @@ module ust_chol_engine (
       .chol_ld_next(chol_ld_next),
       .chol_ld_v_s3(chol_ld_v_s3),
       .chol_ld_row_s3(chol_ld_row_s3),
+      .chol_absent(chol_absent),
       .eng_op_grant(eng_op_grant),
       .eng_op_unit(eng_op_unit),
       .eng_unit_sum(eng_unit_sum),
@@ -510,7 +523,7 @@ module ust_chol_engine (
       .norm_clear      (chol_start),
       .norm_rows       (chol_l),
       .norm_d_valid    (chol_ld_arrive),
-      .norm_d_data     (eng_d_data),
+      .norm_d_data     (chol_ld_absent ? {D_W{1'b0}} : eng_d_data),
       .norm_trace_valid(chol_bd_valid),
       .norm_trace_in   (chol_bd_value),
       .norm_y_start    (chol_sc_out_piv),
@@ -528,16 +541,60 @@ module ust_chol_engine (
       .norm_trace      (chol_norm_trace)
   );
 
-  // completion, held until the probe is retired
+  // Saturation of any row the probe writes or lands. The detects are
+  // registered lane by lane and ORed into the sticky flag a cycle later, so
+  // they add nothing to the write ports or the landing path.
+  wire chol_land_any = chol_out_land || chol_out_next;
+  reg [2*LANES-1:0] chol_sat_a;
+  reg [2*UST_L_MAX-1:0] chol_sat_x;
+  reg [2*LANES-1:0] chol_sat_land;
+  reg chol_sat_pend;
+  reg chol_sat_seen;
+  integer part;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_sat_a <= {(2 * LANES) {1'b0}};
+      chol_sat_x <= {(2 * UST_L_MAX) {1'b0}};
+      chol_sat_land <= {(2 * LANES) {1'b0}};
+      chol_sat_pend <= 1'b0;
+    end else begin
+      for (part = 0; part < 2 * LANES; part = part + 1) begin
+        chol_sat_a[part] <= chol_a_wr_en && is_sat(
+            exp_of(chol_a_wr_data[part*UST_WIDE_W+:UST_WIDE_W])
+        );
+        chol_sat_land[part] <= chol_land_any && is_sat(
+            exp_of(chol_sum[part*UST_WIDE_W+:UST_WIDE_W])
+        );
+      end
+      for (part = 0; part < 2 * UST_L_MAX; part = part + 1) begin
+        chol_sat_x[part] <= chol_x_wr_en &&
+            is_sat(exp_of(chol_x_wr_data[part*UST_WIDE_W+:UST_WIDE_W]));
+      end
+      chol_sat_pend <= chol_a_wr_en || chol_x_wr_en || chol_land_any;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chol_sat_seen <= 1'b0;
+    end else if (chol_start) begin
+      chol_sat_seen <= 1'b0;
+    end else if ((chol_sat_a != {(2 * LANES) {1'b0}}) || (chol_sat_x != {(2 * UST_L_MAX) {1'b0}}) ||
+                 (chol_sat_land != {(2 * LANES) {1'b0}})) begin
+      chol_sat_seen <= 1'b1;
+    end
+  end
+
+  // completion, held until the probe is retired and its last detect is in the flag
   assign eng_finish = chol_busy && (chol_x_made == chol_l) && !chol_xh_pend && !chol_pa_pend &&
       !chol_px_pend && !chol_norm_x_busy && chol_norm_done && !chol_norm_y_busy &&
-      !chol_ps_pend && (chol_a_busy == {UST_L_MAX{1'b0}}) && (chol_x_busy == {UST_L_MAX{1'b0}});
+      !chol_ps_pend && (chol_a_busy == {UST_L_MAX{1'b0}}) && (chol_x_busy == {UST_L_MAX{1'b0}}) &&
+      !chol_sat_pend;
 
   assign eng_ynorm = chol_norm_ynorm;
   assign eng_xnorm = chol_norm_xnorm;
-  // A saturated intermediate alone does not make a probe infeasible, only a failed pivot
-  // or a saturated norm.
-  assign eng_infeasible = chol_fail_seen || is_sat(
+  assign eng_infeasible = chol_fail_seen || chol_sat_seen || is_sat(
       exp_of(chol_norm_ynorm)
   ) || is_sat(
       exp_of(chol_norm_xnorm)

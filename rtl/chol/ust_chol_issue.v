@@ -7,6 +7,7 @@ module ust_chol_issue (
     chol_ld_next,
     chol_ld_v_s3,
     chol_ld_row_s3,
+    chol_absent,
     eng_op_grant,
     eng_op_unit,
     eng_unit_sum,
@@ -117,6 +118,7 @@ module ust_chol_issue (
   input [IDX_W-1:0] chol_ld_next;
   input chol_ld_v_s3;
   input [IDX_W-1:0] chol_ld_row_s3;
+  input [UST_L_MAX-1:0] chol_absent;
   input eng_op_grant;
   input [UNIT_W-1:0] eng_op_unit;
   input [UNITS*A_W-1:0] eng_unit_sum;
@@ -269,6 +271,7 @@ module ust_chol_issue (
   reg [IDX_W-1:0] chol_en_k;
   reg [LANES-1:0] chol_en_keep;
   reg chol_en_par;
+  reg chol_en_absent;
   reg [UST_CWIDE_W-1:0] chol_en_bmult;
 
   // The fields are taken every cycle, whether or not the op is granted, so the
@@ -291,6 +294,10 @@ module ust_chol_issue (
     chol_en_k     <= chol_fwd_eff_k;
     chol_en_keep  <= chol_op_keep;
     chol_en_par   <= chol_op_par;
+  end
+
+  always @(posedge clk) begin
+    chol_en_absent <= (chol_op_kind == KIND_FWD) && chol_absent[chol_op_row[ROW_ADDR_W-1:0]];
   end
 
   // The queue head only moves on an issue, so the back multiplier is taken while the op is
@@ -359,7 +366,8 @@ module ust_chol_issue (
 
   assign eng_op_conj = !chol_en_back;
   assign eng_op_vec  = chol_en_vec;
-  assign eng_op_keep = chol_en_keep;
+  // an absent row takes no forward update and stays the identity row
+  assign eng_op_keep = chol_en_absent ? {LANES{1'b0}} : chol_en_keep;
   assign eng_op_par = chol_en_par;
   assign chol_enter_fwd = chol_en_v && !chol_en_back;
   assign chol_enter_k = chol_en_k;

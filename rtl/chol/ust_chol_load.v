@@ -30,7 +30,8 @@ module ust_chol_load (
     load_valid,
     load_valid_owner,
     load_row,
-    load_packed
+    load_packed,
+    load_absent
 );
 
   // the shared constants are mostly unused here
@@ -83,6 +84,7 @@ module ust_chol_load (
   output [OWNER_W-1:0] load_valid_owner;
   output [IDX_W-1:0] load_row;
   output [A_W-1:0] load_packed;
+  output load_absent;
 
   genvar lane;
 
@@ -172,8 +174,12 @@ module ust_chol_load (
   assign load_arrive_owner = load_owner_q2;
 
   // Pack row i as Y columns 0..i on lanes 0..i and A columns i..L-1 on lanes
-  // i+1..L, so a pivot row and its targets line up lane by lane.
+  // i+1..L, so a pivot row and its targets line up lane by lane. A row whose
+  // diagonal of B is zero is an absent layer and goes in as the identity row
+  // with a zero row of D.
+  localparam [UST_CWIDE_W-1:0] LOAD_ONE = {UST_WIDE_ZERO, UST_WIDE_ONE};
   wire [A_W-1:0] load_pack;
+  wire load_absent_row;
   wire [UST_CWIDE_W-1:0] load_d_low = user_d_data[UST_CWIDE_W-1:0];
   wire [UST_CWIDE_W-1:0] load_d_high = user_d_data[D_W-1:UST_CWIDE_W];
 
@@ -191,8 +197,10 @@ module ust_chol_load (
           ((LANE == load_first_q2 + 1'b1) ? load_d_high : {UST_CWIDE_W{1'b0}});
       // lane 0 always holds a Y entry
       /* verilator lint_off UNSIGNED */
-      assign load_pack[lane*UST_CWIDE_W+:UST_CWIDE_W] = (LANE <= load_row_q2) ? load_y :
-          ((LANE <= load_pack_rows) ? load_gram : {UST_CWIDE_W{1'b0}});
+      assign load_pack[lane*UST_CWIDE_W+:UST_CWIDE_W] = load_absent_row ?
+          ((LANE == load_row_q2 + 1'b1) ? LOAD_ONE : {UST_CWIDE_W{1'b0}}) :
+          ((LANE <= load_row_q2) ? load_y :
+          ((LANE <= load_pack_rows) ? load_gram : {UST_CWIDE_W{1'b0}}));
       /* verilator lint_on UNSIGNED */
     end
   endgenerate
@@ -210,9 +218,12 @@ module ust_chol_load (
     end
   end
 
+  reg load_absent;
+
   always @(posedge clk) begin
     load_row <= load_row_q2;
     load_valid_owner <= load_owner_q2;
+    load_absent <= load_absent_row;
     if (load_v_q2) begin
       load_packed <= load_pack;
     end
@@ -239,5 +250,6 @@ module ust_chol_load (
   end
 
   assign load_bdiag = load_diag_pick;
+  assign load_absent_row = (load_diag_pick[UST_WIDE_W-2:UST_WIDE_FRAC_W] == {UST_EXP_W{1'b0}});
 
 endmodule

@@ -174,7 +174,8 @@ module ust_chol_pivots (
     end
   endfunction
 
-  // diagonal of B, kept for the pivot test results
+  // diagonal of B, kept for the pivot test results; an absent layer is kept as
+  // saturation so that the running minimum passes over it
   reg [UST_WIDE_W-1:0] chol_bdiags[0:UST_L_MAX-1];
   reg [UST_WIDE_W-1:0] chol_max_run;
   wire chol_new_max = (chol_ld_arrive_row == {IDX_W{1'b0}}) || (wide_key(
@@ -185,7 +186,8 @@ module ust_chol_pivots (
 
   always @(posedge clk) begin
     if (chol_ld_arrive) begin
-      chol_bdiags[chol_ld_arrive_row[ROW_ADDR_W-1:0]] <= chol_ld_bdiag;
+      chol_bdiags[chol_ld_arrive_row[ROW_ADDR_W-1:0]] <= (chol_ld_bdiag[SIGN_BIT-1:EXP_LSB] ==
+          {UST_EXP_W{1'b0}}) ? UST_WIDE_SAT : chol_ld_bdiag;
       if (chol_new_max) begin
         chol_max_run <= chol_ld_bdiag;
       end
