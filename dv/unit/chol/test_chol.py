@@ -7,6 +7,8 @@ import scipy.linalg
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+import ust_model as um
+
 CLOCK_NS = 2.5
 RD_LAT = 2
 WATCHDOG_CYCLES = 4000
@@ -514,20 +516,163 @@ async def test_reset_mid_probe(dut):
         check_probe(dut._log, again, out, xmat, f"after reset at cycle {cut}")
 
 
+def check_absent(log, probe, out, xmat, label, tol=None):
+    """Results of a probe with absent layers against the reference model's solve."""
+    absent = um.absent_layers(probe.gram)
+    rows = np.flatnonzero(~absent)
+    ref = um.probe(probe.gram, probe.dmat, probe.mu_value, 1e300)
+    assert ref.feasible, f"{label}: the model finds the probe infeasible"
+    assert out["pivot_fail"] == 0 and out["infeasible"] == 0, f"{label}: flagged infeasible"
+    assert not np.any(xmat[absent, :]), f"{label}: X row of an absent layer is not zero"
+    eig = np.linalg.eigvalsh(probe.gram[np.ix_(rows, rows)] + probe.mu_value * np.eye(len(rows)))
+    if tol is None:
+        tol = tolerance(len(rows), eig[-1] / eig[0])
+    err_x = np.linalg.norm(xmat - ref.x) / np.linalg.norm(ref.x)
+    assert err_x <= tol, f"{label}: X error {err_x:.3e} above {tol:.3e}"
+    for name, want in (("ynorm", ref.y2), ("xnorm", ref.x2)):
+        got = from_wide(out[name])
+        assert abs(got - want) <= 2 * tol * want, f"{label}: {name} {got:.6e} against {want:.6e}"
+    diag = np.real(np.diag(probe.gram))
+    sum_tol = (2 * probe.size + 4) * UNIT
+    dnorm_ref = float(np.sum(np.abs(probe.dmat[rows, :]) ** 2))
+    assert abs(from_wide(out["dnorm"]) - dnorm_ref) <= sum_tol * dnorm_ref, f"{label}: ||D||^2"
+    assert abs(from_wide(out["trace"]) - np.sum(diag)) <= sum_tol * np.sum(diag), f"{label}: trace"
+    assert from_wide(out["min_diag"]) == float(np.min(diag[rows])), f"{label}: min_diag"
+    assert from_wide(out["max_diag"]) == float(np.max(diag)), f"{label}: max_diag"
+    log.info("%s: layers %s absent, X err %.2e (tol %.2e)", label, [int(j) for j in np.flatnonzero(absent)], err_x, tol)
+
+
+def absent_gram(rng, size, zero_rows, tiny_rows):
+    """Gram matrix of a G with zero rows and rows whose diagonal flushes but whose products do not."""
+    width = size + 2
+    gmat = rng.standard_normal((size, width)) + 1j * rng.standard_normal((size, width))
+    gmat *= 10.0 ** rng.uniform(-1, 1, size)[:, None]
+    for row in zero_rows:
+        gmat[row] = 0
+    for row in tiny_rows:
+        gmat[row] *= 2.0**-72
+    gram = hermitian_from_upper(gmat @ gmat.conj().T)
+    for row in tiny_rows:
+        assert gram[row, row] == 0 and np.any(gram[row, np.arange(size) != row]), "diagonal did not flush"
+    return gram
+
+
 @cocotb.test()
-async def test_zero_row(dut):
-    """A zero row of G fails its pivot at once and min_diag is that zero diagonal."""
+async def test_absent_layers(dut):
+    """Layers whose diagonal of B is zero solve as identity rows, at mu = 0 and above."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(71)
-    size = min(6, bench.lmax)
-    gmat = rng.standard_normal((size, size + 2)) + 1j * rng.standard_normal((size, size + 2))
-    gmat[2] = 0
+    lmax = bench.lmax
+    cases = [(min(6, lmax), [2], []), (lmax, [], [0, lmax - 1]), (lmax, [1], [lmax // 2]), (3, [], [1])]
+    for n, (size, zero_rows, tiny_rows) in enumerate(cases):
+        gram = absent_gram(rng, size, zero_rows, tiny_rows)
+        streams = random_streams(rng, size)
+        dmat = random_d(rng, streams)
+        trace = float(np.trace(gram).real) / size
+        for mu in (0.0, 1e-2 * trace):
+            probe = Probe(gram, dmat, streams, mu)
+            slot = (n + int(mu > 0)) % 4
+            out, cycles = await bench.run(probe, slot)
+            xmat = await bench.read_x(slot, size)
+            check_absent(dut._log, probe, out, xmat, f"L={size} mu={mu:.2e} slot {slot} ({cycles} cycles)")
+
+    # every layer absent: Y and X are zero and the probe is feasible
+    size = min(4, lmax)
+    streams = [1] * size
+    probe = Probe(np.zeros((size, size), dtype=complex), random_d(rng, streams), streams, 0.0)
+    out, _ = await bench.run(probe, 1)
+    xmat = await bench.read_x(1, size)
+    assert out["infeasible"] == 0 and out["pivot_fail"] == 0
+    assert from_wide(out["ynorm"]) == 0.0 and from_wide(out["xnorm"]) == 0.0 and from_wide(out["dnorm"]) == 0.0
+    assert not np.any(xmat), "X of an all-absent probe is not zero"
+
+
+@cocotb.test()
+async def test_absent_beside_failing_pivot(dut):
+    """A failing pivot after an absent layer: min_diag passes over the absent diagonal."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(73)
+    size = bench.lmax
+    width = size + 3
+    gmat = rng.standard_normal((size, width)) + 1j * rng.standard_normal((size, width))
+    gmat[0] *= 1e-3
+    gmat[1] = 0
+    gmat[size - 2] = gmat[2]
     gram = hermitian_from_upper(gmat @ gmat.conj().T)
     streams = random_streams(rng, size)
-    out, _ = await bench.run(Probe(gram, random_d(rng, streams), streams, 0.0), 1)
+    probe = Probe(gram, random_d(rng, streams), streams, 0.0)
+    ref = um.probe(gram, probe.dmat, 0.0, 1e300)
+    assert not ref.feasible and ref.fail_row == size - 2, "reference does not fail where the copy is"
+    out, _ = await bench.run(probe, 2)
     assert out["pivot_fail"] == 1 and out["infeasible"] == 1
-    assert from_wide(out["min_diag"]) == 0.0, "min_diag is not the zero diagonal"
+    diag = np.real(np.diag(gram))
+    want = float(np.min(np.delete(diag[: size - 1], 1)))
+    assert from_wide(out["min_diag"]) == want, f"min_diag {from_wide(out['min_diag'])} not {want}"
+
+
+def saturating_probe(rng, size, huge):
+    """An absent layer l whose column holds a huge entry above a tiny diagonal. B is not a Gram
+    matrix here, so u_0l = B_0l / sqrt(B_00) saturates; it only ever multiplies z_l = 0, so X
+    stays finite and every pivot passes."""
+    layer = size - 1
+    gram = np.diag(10.0 ** rng.uniform(-1, 1, size)).astype(complex)
+    gram[0, 0] = 1e-10
+    gram[layer, layer] = 0.0
+    gram[0, layer] = huge
+    gram[layer, 0] = np.conj(huge)
+    gram = hermitian_from_upper(gram)
+    streams = [1] * size
+    return Probe(gram, random_d(rng, streams), streams, 0.0)
+
+
+def assert_flagged(out, label):
+    assert out["infeasible"] == 1, f"{label}: a saturated factor entry left the probe feasible"
+    assert out["pivot_fail"] == 0, f"{label}: a pivot failed, so the flag was not tested alone"
+    assert not is_sat(out["ynorm"]) and not is_sat(out["xnorm"]), f"{label}: a norm saturated"
+
+
+@cocotb.test()
+async def test_saturated_factor(dut):
+    """A saturated entry of U multiplying a zero entry of z makes the probe infeasible, in every
+    slot, alone and interleaved, while the probes beside it stay clean."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(97)
+    size = min(4, bench.lmax)
+
+    # control: the same shape below saturation solves as the model has it; A is diagonal once
+    # the absent layer is removed, so the bound of a diagonal solve applies
+    clean = saturating_probe(rng, size, 1e30)
+    out, _ = await bench.run(clean, 0)
+    xmat = await bench.read_x(0, size)
+    check_absent(dut._log, clean, out, xmat, "column entry below saturation", tol=8 * UNIT)
+
+    for slot in range(4):
+        probe = saturating_probe(rng, size, complex(2e34, -1e34))
+        out, _ = await bench.run(probe, slot)
+        xmat = await bench.read_x(slot, size)
+        assert np.all(np.isfinite(xmat)), "X saturated, so the case does not isolate the flag"
+        assert_flagged(out, f"lone probe slot {slot}")
+
+    # rounds of three interleaved probes, each slot in turn, then a clean round in the same
+    # slots, which a flag left from the round before would fail
+    for incumbent in range(4):
+        slots = [slot for slot in range(4) if slot != incumbent]
+        bad = saturating_probe(rng, size, 3e34)
+        probes = [Probe(bad.gram, bad.dmat, bad.streams, mu) for mu in (0.0, 1e-12, 1e-11)]
+        bench.x_slot = incumbent
+        dut.pwr_x_slot.value = incumbent
+        results, _ = await run_round(bench, probes, slots)
+        for slot in slots:
+            assert_flagged(results[slot][0], f"round probe slot {slot}")
+        base = random_probe(rng, size, 1e2, 0.0)
+        probes = [Probe(base.gram, base.dmat, base.streams, mu) for mu in (0.0, 0.01, 0.1)]
+        results, _ = await run_round(bench, probes, slots)
+        for probe, slot in zip(probes, slots):
+            xmat = await bench.read_x(slot, size)
+            check_probe(dut._log, probe, results[slot][0], xmat, f"clean round after it, slot {slot}")
 
 
 @cocotb.test()
