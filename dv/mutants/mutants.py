@@ -210,6 +210,28 @@ def draw_control(rows, taken, next_id, units, count):
     return 0
 
 
+def add(args):
+    """Append a row for a chosen line, as a later draw does, with the fault of the fixed list."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    name, number = args.line.rsplit(":", 1)
+    unit = name.split("/")[1]
+    if (name, number) in taken:
+        print(f"add: {args.line} is in the table already")
+        return 1
+    with open(os.path.join(ROOT, name)) as handle:
+        text = handle.read().splitlines()[int(number) - 1]
+    if candidate(text) is None:
+        print(f"add: no operator of the list applies to {args.line}")
+        return 1
+    kind = "control" if CONTROL_WORDS.search(text) else "data"
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    rows.append(new_row(next_id, unit, kind, args.line))
+    write_table(rows)
+    print(f"add: row {next_id} on {args.line}")
+    return 0
+
+
 def mutate(text):
     index, old, new = candidate(text)
     return text[:index] + new + text[index + len(old):]
@@ -493,12 +515,14 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--prove-timeout", type=int, default=1800)
     run_parser.add_argument("--prove", action="store_true")
+    add_parser = sub.add_parser("add")
+    add_parser.add_argument("line", metavar="FILE:LINE")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--timeout", type=int, default=1800)
     prove_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
+    return {"draw": draw, "run": run, "prove": prove, "add": add}[args.command](args)
 
 
 if __name__ == "__main__":
