@@ -2,7 +2,7 @@ TOP_TESTS += test-closure test-closure-small
 
 CLOSURE_TARGETS := test-closure test-closure-small
 CLOSURE_SMALL_TESTS := test_numeric_pivot test_start_v_by_guard test_search_fail test_later_search_fail \
-  test_push_partial_strobes test_search_fail_after_pushed_search
+  test_push_partial_strobes test_search_fail_after_pushed_search test_zero_channel_user test_switched_off_user
 closure_empty :=
 closure_space := $(closure_empty) $(closure_empty)
 

@@ -303,6 +303,70 @@ async def test_search_fail_after_pushed_search(dut):
     bench.assert_clean()
 
 
+# zero rows of G
+
+# User 1 has an all-zero channel row, so its rows of HV, T and G are zero from the start and its
+# diagonal of B is zero in every search.
+def zero_channel_job(tag, base):
+    rng = np.random.default_rng(12)
+    job = uj.random_job(rng, 8, [(2, 1), (1, 1), (2, 2)], snr_db=10.0, iters=3, rounds=2, tag=tag, base=base)
+    job.h[2, :] = 0.0
+    return job
+
+
+# User 2 sits 60 dB below two users at 0 dB SNR. From the matched-filter start its rows of G
+# fall by about 10 decades an iteration, and from iteration 3 its diagonal of B is zero.
+def switched_off_job(tag, base):
+    rng = np.random.default_rng(1)
+    users = [(2, 1), (1, 1), (2, 1)]
+    h = uj.cgauss(rng, (5, 12))
+    h[3:, :] *= 1e-3
+    return uj.random_job(rng, 12, users, snr_db=0.0, power=1.0, iters=6, rounds=4, tag=tag, base=base, h=h)
+
+
+def absent_in(expected):
+    return [[int(layer) for layer in np.flatnonzero(um.absent_layers(it.factors.b))]
+            for it in expected.iterations]
+
+
+@cocotb.test()
+async def test_zero_channel_user(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = zero_channel_job(tag_of(bench, 8), bench.slot())
+    expected = bench.load(job)
+    absent = absent_in(expected)
+    bench.log.info("absent layers by iteration: %s", absent)
+    assert all(layers == [1] for layers in absent), "the zero-channel user is not absent in every search"
+    assert not any(d.key[2] == "absent" for d in expected.open_decisions)
+    assert not expected.v[:, 1].any(), "the model gives the zero-channel user a column of V"
+    assert expected.mu > 0.0
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_switched_off_user(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = switched_off_job(tag_of(bench, 9), bench.slot())
+    expected = bench.load(job)
+    absent = absent_in(expected)
+    bench.log.info("absent layers by iteration: %s", absent)
+    assert absent[:2] == [[], []] and all(layers == [2] for layers in absent[2:]), "user 2 not switched off"
+    assert not any(d.key[2] == "absent" for d in expected.open_decisions)
+    # probe 0 fails on the weak layer while it is present and passes once the layer is absent
+    zero_probes = [it.search.mu0_infeasible for it in expected.iterations]
+    bench.log.info("probe 0 infeasible by iteration: %s", zero_probes)
+    assert zero_probes[:2] == [True, True] and not any(zero_probes[2:])
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed))
+    bench.assert_clean()
+
+
 # the PUSH register with some byte strobes off
 
 def strobe_job(bench, seed, base, iters=2):
