@@ -51,7 +51,7 @@ large build), unit tests by the unit's make target and test.
      - A pivot at or below 2^-14 of its row's starting diagonal is a failure. The lower bound
        after a failure is taken from the small diagonals (row 13 below).
      - ``test_top.test_corner_jobs`` (identical channels against the model); ``test-chol``
-       ``test_pivot_fail`` and ``test_zero_row``
+       ``test_pivot_fail`` and ``test_absent_beside_failing_pivot``
    * - 5
      - The solver storage is 1R1W per slot, but a row update read both its target row and the
        pivot row, so two operations a cycle needed four reads and a round took about 591 cycles.
@@ -378,7 +378,7 @@ run in every solver unit test.
      - medium
      - None needed. The test result travels down the pivot unit's pipeline with its row and valid
        bit, and the scale pick is decided from that stage.
-     - ``test-chol`` ``test_pivot_fail``, ``test_zero_row``
+     - ``test-chol`` ``test_pivot_fail``, ``test_absent_beside_failing_pivot``
    * - T6
      - A back op whose multiplier is read after the fetch queue pops at its grant would take the
        multiplier of the next op.
@@ -386,3 +386,42 @@ run in every solver unit test.
      - None needed. The multiplier is taken from the queue head in every cycle the back op is
        requested, the grant cycle included, and the queue moves at the grant's clock edge.
      - ``back_multiplier_of_grant``; the X results of every solver unit test
+
+Search after release 1.0
+------------------------
+
+Two cases found after release 1.0, one by the accuracy run and one by reading the solver, changed
+the specification's search rules. They were reviewed from the requirements, the interface
+specification and the microarchitecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Z1
+     - Accuracy seed 91. A user whose rate has fallen to zero leaves its rows of G so small that
+       its diagonal of B underflows to zero in the wide format. Probe 0 fails its pivot test on
+       that row, the fallback lower bound is zero, and a search of one or two rounds ends at the
+       upper bound (iteration 6: mu 1.33 against 0.49 in float64), although the layer cannot
+       change V = G^H X.
+     - high
+     - A layer whose diagonal of B is zero is absent from the search. Its row and column of A are
+       those of the identity and its row of D is zero, so its rows of Y and X are zero, its pivot
+       never fails, and the bounds are formed without it. When every layer is absent, mu = 0.
+     - ``test-chol`` ``test_absent_layers`` (mu = 0 and mu > 0 against the model) and
+       ``test_absent_beside_failing_pivot``; ``test_closure.test_zero_channel_user`` and
+       ``test_closure.test_switched_off_user`` in both builds; accuracy seed 91
+   * - Z2
+     - A probe whose factorization saturates an intermediate that never reaches X or a norm (a
+       saturated entry of U that multiplies a zero entry of z) reads feasible, so the search can
+       choose a probe whose X does not solve its system.
+     - medium
+     - Any saturated value written or landed by a probe makes it infeasible, through a sticky
+       flag per probe, pipelined off the write and landing paths.
+     - ``test-chol`` ``test_saturated_factor`` (every slot, alone and in interleaved rounds);
+       mutant row 40

@@ -758,7 +758,7 @@ exactly in the term dG dG^H. In a probe, X is the solution, V = G^H X, and A = B
    * - absent layer l
      - ||g_l||^2, the float64 sum of row l of G, against 2^-126
      - 2M 2^-126, because the block's B_ll is zero whenever each of the 2M real products of its
-       sum flushes on its own
+       sum flushes on its own. An operand below 2^-126 is never open.
    * - pivot test of row j
      - d_j against 2^-14 a_jj
      - 2 ||G_j^H w|| e(w) + e(w)^2, where G_j holds rows 0 to j of G, w = [-A_j^-1 a_j; 1],

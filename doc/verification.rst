@@ -608,9 +608,21 @@ Algorithm
        ``test_chol_review.test_range_tiny_correlated``, ``test_chol_review.test_range_large_b``,
        ``test_chol_review.test_range_top_diagonal``, ``test_chol_review.test_infeasible_rule``
      - not measured
-   * - zero row of G, singular B
-     - ``test_chol.test_zero_row``, ``test_chol.test_pivot_fail``,
-       ``test_closure.test_numeric_pivot`` (a user whose own layer does not reach it)
+   * - singular B
+     - ``test_chol.test_pivot_fail``, ``test_closure.test_numeric_pivot`` (a user whose own
+       layer does not reach it)
+     - not measured
+   * - absent layers (a zero diagonal of B), alone, beside nonzero entries of their row, beside a
+       failing pivot, and every layer absent
+     - ``test_chol.test_absent_layers`` (mu = 0 and mu > 0 against the model),
+       ``test_chol.test_absent_beside_failing_pivot``, ``test_closure.test_zero_channel_user``
+       (a user with an all-zero channel row, absent in every search),
+       ``test_closure.test_switched_off_user`` (a user 60 dB below two others, absent from
+       iteration 3, where probe 0 turns feasible)
+     - not measured
+   * - a saturated value that never reaches X or a norm (a saturated U entry times a zero z)
+       makes the probe infeasible, in every slot, and the next probe of the slot starts clean
+     - ``test_chol.test_saturated_factor``
      - not measured
    * - jobs back to back with the next job fetched ahead
      - ``test_top.test_back_to_back``

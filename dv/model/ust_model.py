@@ -484,15 +484,17 @@ def f32_value(bits):
 
 
 # The block's B_ll is zero when each of the 2M real products of its sum flushes, which may
-# happen for a float64 sum up to 2M 2^-126, so the absent rule is open up to there.
+# happen for a float64 sum up to 2M 2^-126, so the absent rule is open from 2^-126 up to there.
+# Below 2^-126 every product flushes, so the rule is not open.
 def absent_decisions(b_mat, g, decisions):
     absent = absent_layers(b_mat)
     margin = 2.0 * g.shape[1] * bf.MIN_NORMAL
     decisions.probe = -1
     for layer in range(len(absent)):
         total = power(g[layer, :])
-        absent[layer] = decisions.decide("absent", layer, total, bf.MIN_NORMAL, margin,
-                                         bool(absent[layer]))
+        if total >= bf.MIN_NORMAL:
+            absent[layer] = decisions.decide("absent", layer, total, bf.MIN_NORMAL, margin,
+                                             bool(absent[layer]))
     return absent
 
 
