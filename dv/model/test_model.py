@@ -175,6 +175,48 @@ def test_probe_norm_and_saturation_rules():
     assert pr.feasible and pr.p == 0.0 and not np.any(pr.x)
 
 
+def test_probe_absent_layer():
+    rng = np.random.default_rng(5)
+    g = rng.standard_normal((4, 6)) + 1j * rng.standard_normal((4, 6))
+    g[2] *= 2.0**-70
+    b_mat = bf.wide(g @ g.conj().T)
+    assert b_mat[2, 2] == 0.0 and np.all(b_mat[2, [0, 1, 3]] != 0.0)
+    d_mat = np.diag([1.0, 2.0, 3.0, 4.0]).astype(np.complex128)
+    d_mat[3, 2] = 0.5
+    keep = [0, 1, 3]
+    for mu in (0.0, 0.1):
+        pr = um.probe(b_mat, d_mat, mu, 1e6)
+        assert pr.feasible and not np.any(pr.x[2])
+        # the same as the system with row and column 2 of A the identity and row 2 of D zero
+        a = b_mat + mu * np.eye(4)
+        a[2, :] = a[:, 2] = 0.0
+        a[2, 2] = 1.0
+        d_zero = d_mat.copy()
+        d_zero[2] = 0.0
+        x = np.linalg.solve(a, d_zero)
+        assert np.allclose(pr.x, x, rtol=1e-10, atol=1e-12)
+        y2 = float(np.real(np.trace(d_zero.conj().T @ np.linalg.solve(a, d_zero))))
+        assert abs(pr.y2 - y2) <= 1e-10 * y2
+        assert np.allclose(pr.x[keep], np.linalg.solve(a[np.ix_(keep, keep)], d_mat[keep]))
+
+
+def test_search_absent_layers():
+    # a zero diagonal does not fail probe 0, and every layer absent gives mu = 0 with no rounds
+    b_mat = np.diag([1.0, 0.0]).astype(np.complex128)
+    d_mat = np.eye(2, dtype=np.complex128) * 2.0
+    found = um.search(b_mat, d_mat, 1.0, 3)
+    assert not found.mu0_infeasible and found.probes[0].feasible
+    # bounds from layer 0 alone: ||D||^2 = 4 and p(0) = 4
+    assert found.mu_hi == um.f32_value(um.f32_bits(min(4.0 / 4.0, 1.0 * (2.0 - 1.0))))
+    found = um.search(np.zeros((3, 3), dtype=np.complex128), np.eye(3, dtype=np.complex128), 1e-3, 4)
+    assert found.mu == 0.0 and len(found.probes) == 1 and found.probes[0].p == 0.0
+    # a failing pivot after an absent layer takes the fallback from the present rows only
+    b_mat = np.array([[0.0, 0.0, 0.0], [0.0, 4.0, 2.0], [0.0, 2.0, 1.0]], dtype=np.complex128)
+    found = um.search(b_mat, np.eye(3, dtype=np.complex128), 1.0, 1)
+    assert found.probes[0].fail_row == 2
+    assert found.mu_lo == um.f32_value(um.f32_bits(2.0**-14 * 1.0))
+
+
 def test_search_quarter_points_on_bit_patterns():
     # with p(mu) = c / (1 + mu)^2 every probe is traceable
     b_mat = np.eye(1, dtype=np.complex128)
