@@ -151,7 +151,8 @@ The mutants are deliberate test bugs: 30 one-line faults drawn once with ``shuf`
 text, the make target that must catch them and their status. The first draw left 14 of the 30
 in control logic, so a later draw (``mutants.py draw --control 2 lib mac pwr ctl dma``, on a
 seed of its own) added two rows on control lines, drawn in one ``shuf`` over the lines of those
-units. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
+units. Row 40, which drops the solver's saturation flag, was chosen rather than drawn and added
+with ``mutants.py add FILE:LINE``, which applies the same fixed list of operators. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
 own copy of the tree under ``build/mutants`` and runs that target, which must fail. At most two
 rows are waived, each with its reason. An open row is a known survivor.
 
