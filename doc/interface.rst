@@ -673,8 +673,9 @@ is feasible, mu = 0 and no rounds run.
    infeasible, mu_hi is raised to 2^-13 of the largest diagonal element of B if that is larger,
    and MU0_INFEASIBLE is set. The lower bound is mu_lo = (p(0) - P) / (2 ||X_0||_F^2) when
    probe 0 was feasible. When probe 0 failed a pivot test, mu_lo is 2^-14 of the smallest
-   diagonal element of B among the present rows up to and including the first failing row. When it was
-   infeasible for another reason, mu_lo = 2^-24 tr(B). mu_lo is then clamped to at most mu_hi.
+   diagonal element of B among the present rows up to and including the first failing row. When
+   it was infeasible for another reason, mu_lo = 2^-24 tr(B). mu_lo is then clamped to at most
+   mu_hi.
 3. Each of R rounds places three probes at the quarter points of [mu_lo, mu_hi] measured in the
    wide bit pattern: with a and b the patterns of mu_lo and mu_hi as unsigned integers, the
    probes are at a + floor(q (b - a) / 4) for q = 1, 2, 3, and the three run together. An
