@@ -151,7 +151,8 @@ The mutants are deliberate test bugs: 30 one-line faults drawn once with ``shuf`
 text, the make target that must catch them and their status. The first draw left 14 of the 30
 in control logic, so a later draw (``mutants.py draw --control 2 lib mac pwr ctl dma``, on a
 seed of its own) added two rows on control lines, drawn in one ``shuf`` over the lines of those
-units. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
+units. Row 40, which drops the solver's saturation flag, was chosen rather than drawn and added
+with ``mutants.py add FILE:LINE``, which applies the same fixed list of operators. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
 own copy of the tree under ``build/mutants`` and runs that target, which must fail. At most two
 rows are waived, each with its reason. An open row is a known survivor.
 
@@ -608,9 +609,21 @@ Algorithm
        ``test_chol_review.test_range_tiny_correlated``, ``test_chol_review.test_range_large_b``,
        ``test_chol_review.test_range_top_diagonal``, ``test_chol_review.test_infeasible_rule``
      - not measured
-   * - zero row of G, singular B
-     - ``test_chol.test_zero_row``, ``test_chol.test_pivot_fail``,
-       ``test_closure.test_numeric_pivot`` (a user whose own layer does not reach it)
+   * - singular B
+     - ``test_chol.test_pivot_fail``, ``test_closure.test_numeric_pivot`` (a user whose own
+       layer does not reach it)
+     - not measured
+   * - absent layers (a zero diagonal of B), alone, beside nonzero entries of their row, beside a
+       failing pivot, and every layer absent
+     - ``test_chol.test_absent_layers`` (mu = 0 and mu > 0 against the model),
+       ``test_chol.test_absent_beside_failing_pivot``, ``test_closure.test_zero_channel_user``
+       (a user with an all-zero channel row, absent in every search),
+       ``test_closure.test_switched_off_user`` (a user 60 dB below two others, absent from
+       iteration 3, where probe 0 turns feasible)
+     - not measured
+   * - a saturated value that never reaches X or a norm (a saturated U entry times a zero z)
+       makes the probe infeasible, in every slot, and the next probe of the slot starts clean
+     - ``test_chol.test_saturated_factor``
      - not measured
    * - jobs back to back with the next job fetched ahead
      - ``test_top.test_back_to_back``
