@@ -481,10 +481,25 @@ module ust_pwr (
   wire [SLOT_W-1:0] slot_q3 = pwr_probe_slot[3];
   wire [SLOTS-1:0] slot_eval_now = slot_eval | ({{(SLOTS - 1) {1'b0}}, ev_finish} << ev_slot);
   wire round_evaluated = slot_eval_now[slot_q1] && slot_eval_now[slot_q2] && slot_eval_now[slot_q3];
+  // The upper quarter point lo + floor(3 span / 4) is summed as lo + span / 2 + span / 4, with a
+  // carry in where both low bits of the span are set. A carry-save row is registered in PLACE and
+  // its one add lands in the first cycle of the round, two cycles before the third probe can
+  // issue, while the bracket still holds.
+  wire [W-1:0] quarter_half = pwr_span[W:1];
+  wire [W-1:0] quarter_fourth = pwr_span[W+1:2];
+  reg [W-1:0] quarter_sum;
+  // the top carry falls out of the W-bit pattern
   /* verilator lint_off UNUSEDSIGNAL */
-  // the two low bits fall away in the quarter
-  wire [W+1:0] span_three = pwr_span + {pwr_span[W:0], 1'b0};
+  reg [W-1:0] quarter_carry;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg quarter_low;
+
+  always @(posedge clk) begin
+    quarter_sum <= pwr_lo ^ quarter_half ^ quarter_fourth;
+    quarter_carry <= (pwr_lo & quarter_half) | (pwr_lo & quarter_fourth) |
+        (quarter_half & quarter_fourth);
+    quarter_low <= pwr_span[1] & pwr_span[0];
+  end
 
   integer stage;
   integer q;
@@ -785,10 +800,13 @@ module ust_pwr (
     if (pwr_state == ST_PLACE) begin
       pwr_probe_mu[1] <= pwr_lo + pwr_span[W+1:2];
       pwr_probe_mu[2] <= pwr_lo + pwr_span[W:1];
-      pwr_probe_mu[3] <= pwr_lo + span_three[W+1:2];
       for (q = 1; q <= 3; q = q + 1) begin
         pwr_probe_slot[q] <= probe_slot(q[1:0] - 2'd1, pwr_inc_valid, pwr_x_slot);
       end
+    end
+
+    if (pwr_state == ST_ROUND && pwr_issued == 2'd0) begin
+      pwr_probe_mu[3] <= quarter_sum + {quarter_carry[W-2:0], quarter_low};
     end
 
     if (pwr_state == ST_DONE) begin
