@@ -66,6 +66,7 @@ report_cell_usage > $out/cells.txt
 report_estimate > $out/estimate.txt
 report_checks -path_count 1 > $out/worst_path.txt
 report_checks -group_path_count 200 -format end > $out/worst_ends.txt
+report_checks -group_path_count 100000 -format end -slack_max 300 > $out/ends_under_300.txt
 report_check_types > $out/design_rules.txt
 report_self_check > $out/self_check.txt
 
