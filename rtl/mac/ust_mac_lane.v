@@ -129,7 +129,21 @@ module ust_mac_lane (
 
   assign mac_first_q = {2{mac_first_s11}};
 
-  wire [UST_CWIDE_W-1:0] mac_acc = mac_first_s11 ? {UST_CWIDE_W{1'b0}} : mac_sum;
+  // the first product's zero is kept once a quarter of the sum, so that no one register drives
+  // the whole adder input
+  (* keep *) reg [3:0] mac_first_part;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mac_first_part <= 4'd0;
+    else mac_first_part <= {4{mac_first}};
+  end
+
+  wire [UST_CWIDE_W-1:0] mac_acc = mac_sum & ~{
+    {(UST_CWIDE_W / 4) {mac_first_part[3]}},
+    {(UST_CWIDE_W / 4) {mac_first_part[2]}},
+    {(UST_CWIDE_W / 4) {mac_first_part[1]}},
+    {(UST_CWIDE_W / 4) {mac_first_part[0]}}
+  };
 
   ust_cadd u_cadd (
       .clk(clk),

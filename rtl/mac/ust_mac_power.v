@@ -137,14 +137,15 @@ module ust_mac_power (
     if (!rst_n) pw_live <= {DEPTH{1'b0}};
     else pw_live <= {pw_live[DEPTH-2:0], mac_pw_en && mac_memw_req};
   end
-  wire pw_tree_valid = pw_live[DEPTH-1];
 
   // Four partial sums circulate through one adder, then ((p0 + p1) + p2) + p3 closes the sum.
   reg [2:0] pw_state;
   reg [CNT_W-1:0] pw_count;
+  reg [2:0] pw_state_next;
+  reg [CNT_W-1:0] pw_count_next;
   reg [UST_WIDE_W-1:0] pw_part[0:PHASES-1];
-  reg [UST_WIDE_W-1:0] pw_acc_a;
-  reg [UST_WIDE_W-1:0] pw_acc_b;
+  wire [UST_WIDE_W-1:0] pw_acc_a;
+  wire [UST_WIDE_W-1:0] pw_acc_b;
   wire [UST_WIDE_W-1:0] pw_acc_y;
 
   ust_fp_add u_acc (
@@ -155,14 +156,80 @@ module ust_mac_power (
   );
 
   always @(*) begin
-    pw_acc_a = pw_acc_y;
-    pw_acc_b = pw_tree_valid ? pw_tree_out : UST_WIDE_ZERO;
-    if (pw_state == ST_RUN && pw_count != {CNT_W{1'b0}}) pw_acc_a = UST_WIDE_ZERO;
-    if (pw_state == ST_SUM) begin
-      pw_acc_a = (pw_count == {CNT_W{1'b0}}) ? pw_part[0] : pw_acc_y;
-      pw_acc_b = (pw_count == {CNT_W{1'b0}}) ? pw_part[1] : (pw_count == UST_ADD_LAT) ? pw_part[2] : pw_part[3];
+    pw_state_next = pw_state;
+    pw_count_next = pw_count;
+    case (pw_state)
+      ST_IDLE: begin
+        if (mac_pw_init) begin
+          pw_state_next = ST_RUN;
+          pw_count_next = PHASES[CNT_W-1:0];
+        end
+      end
+
+      ST_RUN: begin
+        if (pw_count != {CNT_W{1'b0}}) pw_count_next = pw_count - 1'b1;
+        else if (mac_pw_flush && pw_live == {DEPTH{1'b0}}) begin
+          pw_state_next = ST_FLUSH;
+          pw_count_next = UST_ADD_LAT[CNT_W-1:0] - 1'b1;
+        end
+      end
+
+      ST_FLUSH: begin
+        pw_count_next = pw_count - 1'b1;
+        if (pw_count == {CNT_W{1'b0}}) begin
+          pw_state_next = ST_GATHER;
+          pw_count_next = PHASES[CNT_W-1:0] - 1'b1;
+        end
+      end
+
+      ST_GATHER: begin
+        pw_count_next = pw_count - 1'b1;
+        if (pw_count == {CNT_W{1'b0}}) begin
+          pw_state_next = ST_SUM;
+          pw_count_next = {CNT_W{1'b0}};
+        end
+      end
+
+      default: begin
+        pw_count_next = pw_count + 1'b1;
+        if (pw_count == 3 * UST_ADD_LAT) pw_state_next = ST_IDLE;
+      end
+    endcase
+  end
+
+  // The adder's operand selects are decoded a cycle ahead from the next state and count, one-hot,
+  // so that only an AND-OR sits in front of the adder. Neither bit of a side set gives zero.
+  wire pw_sum_next = (pw_state_next == ST_SUM);
+  reg pw_a_acc;
+  reg pw_a_part0;
+  reg pw_b_tree;
+  reg pw_b_part1;
+  reg pw_b_part2;
+  reg pw_b_part3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pw_a_acc <= 1'b1;
+      pw_a_part0 <= 1'b0;
+      pw_b_tree <= 1'b0;
+      pw_b_part1 <= 1'b0;
+      pw_b_part2 <= 1'b0;
+      pw_b_part3 <= 1'b0;
+    end else begin
+      pw_a_acc <= !(pw_sum_next && pw_count_next == {CNT_W{1'b0}}) &&
+          !(pw_state_next == ST_RUN && pw_count_next != {CNT_W{1'b0}});
+      pw_a_part0 <= pw_sum_next && pw_count_next == {CNT_W{1'b0}};
+      pw_b_tree <= !pw_sum_next && pw_live[DEPTH-2];
+      pw_b_part1 <= pw_sum_next && pw_count_next == {CNT_W{1'b0}};
+      pw_b_part2 <= pw_sum_next && pw_count_next == UST_ADD_LAT;
+      pw_b_part3 <= pw_sum_next && pw_count_next != {CNT_W{1'b0}} && pw_count_next != UST_ADD_LAT;
     end
   end
+
+  assign pw_acc_a = ({UST_WIDE_W{pw_a_acc}} & pw_acc_y) | ({UST_WIDE_W{pw_a_part0}} & pw_part[0]);
+  assign pw_acc_b = ({UST_WIDE_W{pw_b_tree}} & pw_tree_out) |
+      ({UST_WIDE_W{pw_b_part1}} & pw_part[1]) | ({UST_WIDE_W{pw_b_part2}} & pw_part[2]) |
+      ({UST_WIDE_W{pw_b_part3}} & pw_part[3]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,48 +238,10 @@ module ust_mac_power (
       mac_pw_done <= 1'b0;
       mac_pw_sum <= UST_WIDE_ZERO;
     end else begin
-      mac_pw_done <= 1'b0;
-      case (pw_state)
-        ST_IDLE: begin
-          if (mac_pw_init) begin
-            pw_state <= ST_RUN;
-            pw_count <= PHASES[CNT_W-1:0];
-          end
-        end
-
-        ST_RUN: begin
-          if (pw_count != {CNT_W{1'b0}}) pw_count <= pw_count - 1'b1;
-          else if (mac_pw_flush && pw_live == {DEPTH{1'b0}}) begin
-            pw_state <= ST_FLUSH;
-            pw_count <= UST_ADD_LAT[CNT_W-1:0] - 1'b1;
-          end
-        end
-
-        ST_FLUSH: begin
-          pw_count <= pw_count - 1'b1;
-          if (pw_count == {CNT_W{1'b0}}) begin
-            pw_state <= ST_GATHER;
-            pw_count <= PHASES[CNT_W-1:0] - 1'b1;
-          end
-        end
-
-        ST_GATHER: begin
-          pw_count <= pw_count - 1'b1;
-          if (pw_count == {CNT_W{1'b0}}) begin
-            pw_state <= ST_SUM;
-            pw_count <= {CNT_W{1'b0}};
-          end
-        end
-
-        default: begin
-          pw_count <= pw_count + 1'b1;
-          if (pw_count == 3 * UST_ADD_LAT) begin
-            pw_state <= ST_IDLE;
-            mac_pw_done <= 1'b1;
-            mac_pw_sum <= pw_acc_y;
-          end
-        end
-      endcase
+      pw_state <= pw_state_next;
+      pw_count <= pw_count_next;
+      mac_pw_done <= (pw_state == ST_SUM) && (pw_count == 3 * UST_ADD_LAT);
+      if ((pw_state == ST_SUM) && (pw_count == 3 * UST_ADD_LAT)) mac_pw_sum <= pw_acc_y;
     end
   end
 
