@@ -29,6 +29,8 @@ module ust_fp_log2 (
   localparam FIXED_W = UST_EXP_W + VALUE_FRAC_W;
   localparam SUM_W = FIXED_W + T_W;
   localparam LZC_W = 6;
+  localparam CHUNK_W = 11;
+  localparam CHUNKS = (SUM_W + CHUNK_W - 1) / CHUNK_W;
   localparam CALC_W = UST_EXP_W + 2;
   localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
   localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
@@ -56,6 +58,50 @@ module ust_fp_log2 (
           found = 1'b1;
         end
       end
+    end
+  endfunction
+
+  // one carry-save row, sum and carry side by side, the carry out of the top dropped
+  function [2*SUM_W-1:0] carry_save;
+    input [SUM_W-1:0] first;
+    input [SUM_W-1:0] second;
+    input [SUM_W-1:0] third;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [SUM_W-1:0] carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      carry = (first & second) | (first & third) | (second & third);
+      carry_save = {carry[SUM_W-2:0], 1'b0, first ^ second ^ third};
+    end
+  endfunction
+
+  // An add in chunks, each summed for both carries in and picked by the carry of the chunk
+  // below, because a plain add of this width is built as one long carry chain.
+  function [SUM_W-1:0] select_add;
+    input [SUM_W-1:0] left;
+    input [SUM_W-1:0] right;
+    integer chunk;
+    reg carry;
+    reg [CHUNKS*CHUNK_W-1:0] left_pad;
+    reg [CHUNKS*CHUNK_W-1:0] right_pad;
+    // the padding above the sum is added and dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [CHUNKS*CHUNK_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [CHUNK_W:0] sum_0;
+    reg [CHUNK_W:0] sum_1;
+    begin
+      left_pad = {{(CHUNKS * CHUNK_W - SUM_W) {1'b0}}, left};
+      right_pad = {{(CHUNKS * CHUNK_W - SUM_W) {1'b0}}, right};
+      carry = 1'b0;
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+        sum_0 = {1'b0, left_pad[chunk*CHUNK_W+:CHUNK_W]} + {1'b0, right_pad[chunk*CHUNK_W+:CHUNK_W]};
+        sum_1 = {1'b0, left_pad[chunk*CHUNK_W+:CHUNK_W]} + {1'b0, right_pad[chunk*CHUNK_W+:CHUNK_W]} +
+            {{CHUNK_W{1'b0}}, 1'b1};
+        total[chunk*CHUNK_W+:CHUNK_W] = carry ? sum_1[CHUNK_W-1:0] : sum_0[CHUNK_W-1:0];
+        carry = carry ? sum_1[CHUNK_W] : sum_0[CHUNK_W];
+      end
+      select_add = total[SUM_W-1:0];
     end
   endfunction
 
@@ -156,49 +202,76 @@ module ust_fp_log2 (
     log_sat_s3 <= log_sat_s2;
   end
 
-  // stage 4: (c1 + c2 t) t in six parts, two halves of c1 + c2 t by three slices of t,
-  // with the parts of each half summed
+  // stage 4: (c1 + c2 t) t in six parts, two halves of c1 + c2 t by three slices of t
   wire signed [UPPER_W-1:0] log_upper = log_inner_s3[INNER_W-1:LOWER_W];
   wire [LOWER_W-1:0] log_lower = log_inner_s3[LOWER_W-1:0];
 
-  wire signed [UPPER_W+TOP_W-1:0] log_part_uh = log_upper * $signed({1'b0, log_t_upper_s3[T_W-1:2*SLICE_W]});
-  wire signed [UPPER_W+SLICE_W:0] log_part_um = log_upper * $signed({1'b0, log_t_upper_s3[2*SLICE_W-1:SLICE_W]});
-  wire signed [UPPER_W+SLICE_W:0] log_part_ul = log_upper * $signed({1'b0, log_t_upper_s3[SLICE_W-1:0]});
-  wire [LOWER_W+TOP_W-1:0] log_part_lh = log_lower * log_t_lower_s3[T_W-1:2*SLICE_W];
-  wire [LOWER_W+SLICE_W-1:0] log_part_lm = log_lower * log_t_lower_s3[2*SLICE_W-1:SLICE_W];
-  wire [LOWER_W+SLICE_W-1:0] log_part_ll = log_lower * log_t_lower_s3[SLICE_W-1:0];
-  wire signed [UPPER_W+T_W-1:0] log_upper_t = {log_part_uh, {(2 * SLICE_W) {1'b0}}} + {
-    {(T_W - 2 * SLICE_W - 1) {log_part_um[UPPER_W+SLICE_W]}}, log_part_um, {SLICE_W{1'b0}}
-  } + {{(T_W - SLICE_W - 1) {log_part_ul[UPPER_W+SLICE_W]}}, log_part_ul};
-  wire [LOWER_W+T_W-1:0] log_lower_t = {log_part_lh, {(2 * SLICE_W) {1'b0}}} +
-      {{(T_W - 2 * SLICE_W) {1'b0}}, log_part_lm, {SLICE_W{1'b0}}} +
-      {{(T_W - SLICE_W) {1'b0}}, log_part_ll};
-
-  reg signed [UPPER_W+T_W-1:0] log_upper_t_s4;
-  reg [LOWER_W+T_W-1:0] log_lower_t_s4;
+  reg signed [UPPER_W+TOP_W-1:0] log_part_uh_s4;
+  reg signed [UPPER_W+SLICE_W:0] log_part_um_s4;
+  reg signed [UPPER_W+SLICE_W:0] log_part_ul_s4;
+  reg [LOWER_W+TOP_W-1:0] log_part_lh_s4;
+  reg [LOWER_W+SLICE_W-1:0] log_part_lm_s4;
+  reg [LOWER_W+SLICE_W-1:0] log_part_ll_s4;
   reg [VALUE_FRAC_W-1:0] log_c0_s4;
   reg [UST_EXP_W-1:0] log_int_s4;
   reg log_nonpos_s4;
   reg log_sat_s4;
 
   always @(posedge clk) begin
-    log_upper_t_s4 <= log_upper_t;
-    log_lower_t_s4 <= log_lower_t;
+    log_part_uh_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[T_W-1:2*SLICE_W]});
+    log_part_um_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[2*SLICE_W-1:SLICE_W]});
+    log_part_ul_s4 <= log_upper * $signed({1'b0, log_t_upper_s3[SLICE_W-1:0]});
+    log_part_lh_s4 <= log_lower * log_t_lower_s3[T_W-1:2*SLICE_W];
+    log_part_lm_s4 <= log_lower * log_t_lower_s3[2*SLICE_W-1:SLICE_W];
+    log_part_ll_s4 <= log_lower * log_t_lower_s3[SLICE_W-1:0];
     log_c0_s4 <= log_c0_s3;
     log_int_s4 <= log_int_s3;
     log_nonpos_s4 <= log_nonpos_s3;
     log_sat_s4 <= log_sat_s3;
   end
 
-  // stage 5: e + c0 + (c1 + c2 t) t in fixed point, e and c0 side by side
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] log_sum = $signed(
-      {log_int_s4, log_c0_s4, {T_W{1'b0}}}
-  ) + $signed(
-      {{(SUM_W - UPPER_W - T_W - LOWER_W) {log_upper_t_s4[UPPER_W+T_W-1]}}, log_upper_t_s4, {LOWER_W{1'b0}}}
-  ) + $signed(
-      {{(SUM_W - LOWER_W - T_W) {1'b0}}, log_lower_t_s4}
+  // stage 5: e + c0 + (c1 + c2 t) t in fixed point, e and c0 side by side, with the six parts
+  // summed here in one tree
+  wire signed [SUM_W-1:0] log_term_uh = {
+    {(SUM_W - UPPER_W - TOP_W - 2 * SLICE_W - LOWER_W) {log_part_uh_s4[UPPER_W+TOP_W-1]}},
+    log_part_uh_s4,
+    {(2 * SLICE_W + LOWER_W) {1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_term_um = {
+    {(SUM_W - UPPER_W - 2 * SLICE_W - 1 - LOWER_W) {log_part_um_s4[UPPER_W+SLICE_W]}},
+    log_part_um_s4,
+    {(SLICE_W + LOWER_W) {1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_term_ul = {
+    {(SUM_W - UPPER_W - SLICE_W - 1 - LOWER_W) {log_part_ul_s4[UPPER_W+SLICE_W]}},
+    log_part_ul_s4,
+    {LOWER_W{1'b0}}
+  };
+  wire signed [SUM_W-1:0] log_term_lh = $signed(
+      {{(SUM_W - LOWER_W - TOP_W - 2 * SLICE_W) {1'b0}}, log_part_lh_s4, {(2 * SLICE_W) {1'b0}}}
   );
+  wire signed [SUM_W-1:0] log_term_lm = $signed(
+      {{(SUM_W - LOWER_W - 2 * SLICE_W) {1'b0}}, log_part_lm_s4, {SLICE_W{1'b0}}}
+  );
+  wire signed [SUM_W-1:0] log_term_ll = $signed(
+      {{(SUM_W - LOWER_W - SLICE_W) {1'b0}}, log_part_ll_s4}
+  );
+  wire [SUM_W-1:0] log_term_base = {log_int_s4, log_c0_s4, {T_W{1'b0}}};
+
+  // seven terms to two in four carry-save rows, then one add
+  wire [2*SUM_W-1:0] log_row_a = carry_save(log_term_base, log_term_uh, log_term_um);
+  wire [2*SUM_W-1:0] log_row_b = carry_save(log_term_ul, log_term_lh, log_term_lm);
+  wire [2*SUM_W-1:0] log_row_c = carry_save(
+      log_row_a[SUM_W-1:0], log_row_a[2*SUM_W-1:SUM_W], log_row_b[SUM_W-1:0]
+  );
+  wire [2*SUM_W-1:0] log_row_d = carry_save(
+      log_row_c[SUM_W-1:0], log_row_c[2*SUM_W-1:SUM_W], log_row_b[2*SUM_W-1:SUM_W]
+  );
+  wire [2*SUM_W-1:0] log_row_e = carry_save(
+      log_row_d[SUM_W-1:0], log_row_d[2*SUM_W-1:SUM_W], log_term_ll
+  );
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] log_sum = select_add(log_row_e[SUM_W-1:0], log_row_e[2*SUM_W-1:SUM_W]);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the sign is held twice, one copy for each half of the magnitude
