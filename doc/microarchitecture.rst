@@ -533,7 +533,10 @@ the op enters:
 q_k comes from the probe's pivot unit: from its output in the cycle it appears, and afterwards
 from the probe's q register of the parity of k, which that output loads. r_s comes from the
 probe's r array, which keeps r_k of every pivot for the back substitution, through the scale
-register of the parity of s. The load path and its mu adder are described under Loads below.
+register of the parity of s. Each probe gives its two scales as they will stand in the next
+cycle, and each row unit registers the picked one once a lane, so that the pivot unit's output
+meets registers rather than every lane's multipliers. The load path
+and its mu adder are described under Loads below.
 
 Forward step and the pivot loop
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -747,25 +750,32 @@ a done pulse by a cycle.
        it holds k + 1 in the cycle before P_k lands, when the step's first op is granted. A
        request looks up the scoreboard bit of each candidate target before it picks one.
    * - ``chol_en_*`` (except ``chol_en_v``)
-     - the op fields, with the vector select once a half lane
+     - the op fields, with the vector select once a quarter lane
      - every cycle, so the grant drives only ``chol_en_v``, and every use is qualified by the
        valid bits
    * - ``chol_out_diag_hot``, ``chol_out_load_bit``
      - the diagonal lane of the landing row and the pick of a load's diagonal
      - a stage ahead of the landing, so the unit output reaches the tables through an AND-OR
        select
-   * - ``chol_en_back_byte``, ``chol_en_lane_byte``
-     - the source (fetch queue or vector) and lane of the op's multiplier
-     - with the op fields, once a byte of the multiplier
-   * - ``chol_take_*``
-     - the choice of q from the pivot unit's two evaluators or from the q registers
-     - a cycle ahead, once a bit of the scale
+   * - ``chol_en_back_byte``, ``chol_en_fresh_byte``, ``chol_en_vsel_byte``,
+       ``chol_en_lane_byte``
+     - the source of the op's multiplier (fetch queue, landing row or one of the two vector
+       registers) and its lane, one-hot
+     - with the op fields, once a byte of the multiplier. The lane is picked from the landing
+       row and from both vector registers side by side, apart from the vector select.
    * - ``unit_pick_lane``, ``unit_pick_mult``
      - the probe of the op entering a row unit, one-hot
      - at the grant, once a half lane for the vector and once a lane for the multiplier
-   * - ``unit_scale_hot``, ``unit_scale_on``, ``unit_load_lane``
-     - the pick of the scale by probe and parity (one-hot), the lane's scale enable and the
-       load flag
+   * - ``unit_scale_sel``
+     - the pick of the scale by probe and parity, one-hot
+     - two stages ahead of the fused multiply-subtract, once for each group of four lanes
+   * - ``unit_scale_lane``
+     - the picked scale, or zero for a lane left alone or a load
+     - a stage ahead of the fused multiply-subtract, once a lane, from the scales as they will
+       stand in the next cycle (the q register's next value, or the next output of the
+       evaluator that the pivot test picks)
+   * - ``unit_load_lane``
+     - the load flag
      - a stage ahead of the fused multiply-subtract, once a lane
    * - ``load_diag_sel_q2``, ``chol_bd_*``
      - the lane of B_ii in the GRAM row, and B_ii with its row
@@ -778,7 +788,9 @@ a done pulse by a cycle.
 
 The arbiter forms both grants as one-hot masks of the three probes, with urgency and the
 round-robin pointer decoded flat. Each lane of a row unit picks its own multiplier and
-conjugation, because the multiplier feeds the products of every lane. Fields taken in a cycle
+conjugation, because the multiplier feeds the products of every lane, and a second copy of the
+multiplier, from source registers of its own in the probe and picked by the lane's vector picks,
+feeds the two cross products of ``ust_cmul`` (``b_cross``). Fields taken in a cycle
 without a grant, and operands picked for a unit without an op, reach no write and no result.
 Inside ``ust_fp_fms`` the product window is stored inverted for a subtraction, and the order of
 the two windows is compared apart from the adders, so the third stage adds without waiting on
@@ -954,17 +966,18 @@ number formats hold for every one of them.
      - complex a + b
      - UST_ADD_LAT
    * - ``ust_cmul``
-     - ``clk``, ``a`` [63:0], ``b`` [63:0], ``conj_b``, ``y`` [63:0]
-     - complex a b, or a conj(b) when ``conj_b`` is set with the operands
+     - ``clk``, ``a`` [63:0], ``b`` [63:0], ``b_cross`` [63:0], ``conj_b``, ``y`` [63:0]
+     - complex a b, or a conj(b) when ``conj_b`` is set with the operands. The cross products
+       take b from ``b_cross``, which must equal ``b``.
      - UST_CMUL_LAT
    * - ``ust_fp_rsqrt``
      - ``clk``, ``a``, ``y``
      - 1/sqrt(a) within 2 ulp
      - UST_RSQRT_LAT
    * - ``ust_fp_recip_rsqrt``
-     - ``clk``, ``a``, ``r``, ``q``
+     - ``clk``, ``a``, ``r``, ``q``, ``q_next``
      - r = 1/sqrt(a) within 2 ulp and q = 1/a within 1 ulp, with the rsqrt rules for zero,
-       negative and saturated a (q follows r)
+       negative and saturated a (q follows r). ``q_next`` is the value q takes at the next edge.
      - UST_RECIP_RSQRT_LAT
    * - ``ust_fp_fms``
      - ``clk``, ``c``, ``a``, ``b``, ``y``

@@ -328,9 +328,10 @@ module ust_chol (
   wire [ENGINES-1:0] chol_op_conj;
   wire [ENGINES*A_W-1:0] chol_op_vec;
   wire [ENGINES*UST_CWIDE_W-1:0] chol_op_mult;
+  wire [ENGINES*UST_CWIDE_W-1:0] chol_op_cross;
   wire [ENGINES*LANES-1:0] chol_op_keep;
   wire [ENGINES-1:0] chol_op_par;
-  wire [ENGINES*2*UST_XWIDE_W-1:0] chol_scale;
+  wire [ENGINES*2*UST_XWIDE_W-1:0] chol_scale_next;
   wire [ENGINES*A_W-1:0] chol_sum_old;
 
   // A GRAM row reaches the adder of unit 0, and the result paths of its
@@ -415,10 +416,11 @@ module ust_chol (
       .chol_unit_hot  (chol_unit_hot),
       .chol_op_vec    (chol_op_vec),
       .chol_op_mult   (chol_op_mult),
+      .chol_op_cross  (chol_op_cross),
       .chol_op_conj   (chol_op_conj),
       .chol_op_keep   (chol_op_keep),
       .chol_op_par    (chol_op_par),
-      .chol_scale     (chol_scale),
+      .chol_scale_next(chol_scale_next),
       .chol_sum_old   (chol_sum_old),
       .chol_ld_packed (chol_ld_packed),
       .chol_unit_sum  (chol_unit_sum)
@@ -549,9 +551,10 @@ module ust_chol (
           .eng_op_conj      (chol_op_conj[engine]),
           .eng_op_vec       (chol_op_vec[engine*A_W+:A_W]),
           .eng_op_mult      (chol_op_mult[engine*UST_CWIDE_W+:UST_CWIDE_W]),
+          .eng_op_cross     (chol_op_cross[engine*UST_CWIDE_W+:UST_CWIDE_W]),
           .eng_op_keep      (chol_op_keep[engine*LANES+:LANES]),
           .eng_op_par       (chol_op_par[engine]),
-          .eng_scale        (chol_scale[engine*2*UST_XWIDE_W+:2*UST_XWIDE_W]),
+          .eng_scale_next   (chol_scale_next[engine*2*UST_XWIDE_W+:2*UST_XWIDE_W]),
           .eng_op_grant     (chol_grant0_mask[engine] || chol_grant1_mask[engine]),
           .eng_op_unit      (chol_grant1_mask[engine]),
           .eng_unit_sum     (engine_sum),

@@ -20,9 +20,10 @@ module ust_chol_engine (
     eng_op_conj,
     eng_op_vec,
     eng_op_mult,
+    eng_op_cross,
     eng_op_keep,
     eng_op_par,
-    eng_scale,
+    eng_scale_next,
     eng_op_grant,
     eng_op_unit,
     eng_unit_sum,
@@ -95,9 +96,10 @@ module ust_chol_engine (
   output eng_op_conj;
   output [A_W-1:0] eng_op_vec;
   output [UST_CWIDE_W-1:0] eng_op_mult;
+  output [UST_CWIDE_W-1:0] eng_op_cross;
   output [LANES-1:0] eng_op_keep;
   output eng_op_par;
-  output [2*UST_XWIDE_W-1:0] eng_scale;
+  output [2*UST_XWIDE_W-1:0] eng_scale_next;
   input eng_op_grant;
   input [UNIT_W-1:0] eng_op_unit;
   input [UNITS*A_W-1:0] eng_unit_sum;
@@ -352,6 +354,7 @@ module ust_chol_engine (
       .eng_op_conj(eng_op_conj),
       .eng_op_vec(eng_op_vec),
       .eng_op_mult(eng_op_mult),
+      .eng_op_cross(eng_op_cross),
       .eng_op_keep(eng_op_keep),
       .eng_op_par(eng_op_par),
       .eng_sum_old(eng_sum_old),
@@ -422,7 +425,7 @@ module ust_chol_engine (
       .chol_piv_r_row(chol_piv_r_row),
       .chol_vec0(chol_vec0),
       .chol_vec1(chol_vec1),
-      .chol_scale(eng_scale),
+      .chol_scale_next(eng_scale_next),
       .chol_sc_out(chol_sc_out),
       .chol_sc_out_row(chol_sc_out_row),
       .chol_sc_out_piv(chol_sc_out_piv),

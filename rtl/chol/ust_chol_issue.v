@@ -42,6 +42,7 @@ module ust_chol_issue (
     eng_op_conj,
     eng_op_vec,
     eng_op_mult,
+    eng_op_cross,
     eng_op_keep,
     eng_op_par,
     eng_sum_old,
@@ -152,6 +153,7 @@ module ust_chol_issue (
   output eng_op_conj;
   output [A_W-1:0] eng_op_vec;
   output [UST_CWIDE_W-1:0] eng_op_mult;
+  output [UST_CWIDE_W-1:0] eng_op_cross;
   output [LANES-1:0] eng_op_keep;
   output eng_op_par;
   output [A_W-1:0] eng_sum_old;
@@ -199,15 +201,13 @@ module ust_chol_issue (
   // one byte of a lane of a packed row, zero past its end
   function [7:0] lane_byte_of;
     input [A_W-1:0] data;
-    input [IDX_W-1:0] index;
+    input [LANES-1:0] hot;
     input integer byte_index;
     integer n;
     begin
       lane_byte_of = 8'd0;
       for (n = 0; n < LANES; n = n + 1) begin
-        if (index == n[IDX_W-1:0]) begin
-          lane_byte_of = data[n*UST_CWIDE_W+byte_index*8+:8];
-        end
+        lane_byte_of = lane_byte_of | ({8{hot[n]}} & data[n*UST_CWIDE_W+byte_index*8+:8]);
       end
     end
   endfunction
@@ -304,56 +304,85 @@ module ust_chol_issue (
   // A fresh row never comes from a load, which holds back its probes' ops, so
   // it is taken before the load's diagonal adder, off this path. First ops
   // run on unit 0 only, so a fresh row needs no unit select either.
-  // The vector select is kept once a half lane, so that no one register drives it all.
+  // The vector select is kept once a quarter lane, so that no one register drives it all.
+  localparam QUARTER_W = UST_WIDE_W / 2;
   wire [  A_W-1:0] chol_sum_raw;
   wire [  A_W-1:0] chol_en_vec;
-  (* keep *)reg  [2*LANES-1:0] chol_en_fresh_lane;
-  (* keep *)reg  [2*LANES-1:0] chol_en_vsel_lane;
+  (* keep *)reg  [4*LANES-1:0] chol_en_fresh_lane;
+  (* keep *)reg  [4*LANES-1:0] chol_en_vsel_lane;
   genvar vlane;
-  genvar vhalf;
+  genvar vquarter;
 
   always @(posedge clk) begin
-    chol_en_fresh_lane <= {(2 * LANES) {chol_op_fresh}};
-    chol_en_vsel_lane  <= {(2 * LANES) {chol_op_vsel}};
+    chol_en_fresh_lane <= {(4 * LANES) {chol_op_fresh}};
+    chol_en_vsel_lane  <= {(4 * LANES) {chol_op_vsel}};
   end
 
   generate
     for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_en_vec
-      for (vhalf = 0; vhalf < 2; vhalf = vhalf + 1) begin : g_half
-        localparam BASE = vlane * UST_CWIDE_W + vhalf * UST_WIDE_W;
-        assign chol_en_vec[BASE+:UST_WIDE_W] = chol_en_fresh_lane[2*vlane+vhalf] ?
-            chol_sum_raw[BASE+:UST_WIDE_W] : (chol_en_vsel_lane[2*vlane+vhalf] ?
-            chol_vec1[BASE+:UST_WIDE_W] : chol_vec0[BASE+:UST_WIDE_W]);
+      for (vquarter = 0; vquarter < 4; vquarter = vquarter + 1) begin : g_quarter
+        localparam BASE = vlane * UST_CWIDE_W + vquarter * QUARTER_W;
+        assign chol_en_vec[BASE+:QUARTER_W] = chol_en_fresh_lane[4*vlane+vquarter] ?
+            chol_sum_raw[BASE+:QUARTER_W] : (chol_en_vsel_lane[4*vlane+vquarter] ?
+            chol_vec1[BASE+:QUARTER_W] : chol_vec0[BASE+:QUARTER_W]);
       end
     end
   endgenerate
   wire chol_en_back = (chol_en_kind == KIND_BACK);
   // The multiplier's source and lane are kept once a byte, for the same
   // reason. A copy a bit would load the request logic with the whole multiplier.
+  // Its lane is picked from the landing row and from both vector registers
+  // side by side, so the multiplier does not wait on the vector select. A
+  // second copy, with source registers of its own, feeds the row units' cross
+  // products.
   (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_back_byte;
-  (* keep *) reg [IDX_W-1:0] chol_en_lane_byte[0:UST_CWIDE_W/8-1];
+  (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_fresh_byte;
+  (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_vsel_byte;
+  (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_back_cross;
+  (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_fresh_cross;
+  (* keep *) reg [UST_CWIDE_W/8-1:0] chol_en_vsel_cross;
+  (* keep *) reg [LANES-1:0] chol_en_lane_byte[0:UST_CWIDE_W/8-1];
   genvar mult_byte;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chol_en_back_byte <= {(UST_CWIDE_W / 8) {1'b0}};
+      chol_en_back_byte  <= {(UST_CWIDE_W / 8) {1'b0}};
+      chol_en_back_cross <= {(UST_CWIDE_W / 8) {1'b0}};
     end else begin
-      chol_en_back_byte <= {(UST_CWIDE_W / 8) {chol_op_kind == KIND_BACK}};
+      chol_en_back_byte  <= {(UST_CWIDE_W / 8) {chol_op_kind == KIND_BACK}};
+      chol_en_back_cross <= {(UST_CWIDE_W / 8) {chol_op_kind == KIND_BACK}};
     end
+  end
+
+  always @(posedge clk) begin
+    chol_en_fresh_byte  <= {(UST_CWIDE_W / 8) {chol_op_fresh}};
+    chol_en_vsel_byte   <= {(UST_CWIDE_W / 8) {chol_op_vsel}};
+    chol_en_fresh_cross <= {(UST_CWIDE_W / 8) {chol_op_fresh}};
+    chol_en_vsel_cross  <= {(UST_CWIDE_W / 8) {chol_op_vsel}};
   end
 
   generate
     for (mult_byte = 0; mult_byte < UST_CWIDE_W / 8; mult_byte = mult_byte + 1) begin : g_mult
-      wire [7:0] chol_en_fwd_byte = lane_byte_of(
-          chol_en_vec, chol_en_lane_byte[mult_byte], mult_byte
+      wire [7:0] chol_en_raw_byte = lane_byte_of(
+          chol_sum_raw, chol_en_lane_byte[mult_byte], mult_byte
+      );
+      wire [7:0] chol_en_vec0_byte = lane_byte_of(
+          chol_vec0, chol_en_lane_byte[mult_byte], mult_byte
+      );
+      wire [7:0] chol_en_vec1_byte = lane_byte_of(
+          chol_vec1, chol_en_lane_byte[mult_byte], mult_byte
       );
 
       always @(posedge clk) begin
-        chol_en_lane_byte[mult_byte] <= chol_op_lane;
+        chol_en_lane_byte[mult_byte] <= lane_hot(chol_op_lane);
       end
 
       assign eng_op_mult[mult_byte*8+:8] = chol_en_back_byte[mult_byte] ?
-          chol_en_bmult[mult_byte*8+:8] : chol_en_fwd_byte;
+          chol_en_bmult[mult_byte*8+:8] : chol_en_fresh_byte[mult_byte] ? chol_en_raw_byte :
+          chol_en_vsel_byte[mult_byte] ? chol_en_vec1_byte : chol_en_vec0_byte;
+      assign eng_op_cross[mult_byte*8+:8] = chol_en_back_cross[mult_byte] ?
+          chol_en_bmult[mult_byte*8+:8] : chol_en_fresh_cross[mult_byte] ? chol_en_raw_byte :
+          chol_en_vsel_cross[mult_byte] ? chol_en_vec1_byte : chol_en_vec0_byte;
     end
   endgenerate
 

@@ -14,8 +14,8 @@ module ust_chol_pivot (
     piv_fail,
     piv_r,
     piv_q,
-    piv_diag_q,
-    piv_clamp_q
+    piv_diag_q_next,
+    piv_clamp_q_next
 );
 
   // the shared constants are mostly unused here
@@ -47,8 +47,8 @@ module ust_chol_pivot (
   output piv_fail;
   output [UST_WIDE_W-1:0] piv_r;
   output [UST_XWIDE_W-1:0] piv_q;
-  output [UST_XWIDE_W-1:0] piv_diag_q;
-  output [UST_XWIDE_W-1:0] piv_clamp_q;
+  output [UST_XWIDE_W-1:0] piv_diag_q_next;
+  output [UST_XWIDE_W-1:0] piv_clamp_q_next;
 
   integer stage;
 
@@ -96,17 +96,19 @@ module ust_chol_pivot (
   wire [UST_XWIDE_W-1:0] piv_clamp_q;
 
   ust_fp_recip_rsqrt u_recip_rsqrt (
-      .clk(clk),
-      .a  (piv_diag),
-      .r  (piv_diag_r),
-      .q  (piv_diag_q)
+      .clk   (clk),
+      .a     (piv_diag),
+      .r     (piv_diag_r),
+      .q     (piv_diag_q),
+      .q_next(piv_diag_q_next)
   );
 
   ust_fp_recip_rsqrt u_clamp_rsqrt (
-      .clk(clk),
-      .a  (piv_clamp),
-      .r  (piv_clamp_r),
-      .q  (piv_clamp_q)
+      .clk   (clk),
+      .a     (piv_clamp),
+      .r     (piv_clamp_r),
+      .q     (piv_clamp_q),
+      .q_next(piv_clamp_q_next)
   );
 
   // tags alongside

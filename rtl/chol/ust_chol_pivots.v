@@ -24,7 +24,7 @@ module ust_chol_pivots (
     chol_piv_r_row,
     chol_vec0,
     chol_vec1,
-    chol_scale,
+    chol_scale_next,
     chol_sc_out,
     chol_sc_out_row,
     chol_sc_out_piv,
@@ -95,7 +95,7 @@ module ust_chol_pivots (
   output [IDX_W-1:0] chol_piv_r_row;
   output [A_W-1:0] chol_vec0;
   output [A_W-1:0] chol_vec1;
-  output [2*UST_XWIDE_W-1:0] chol_scale;
+  output [2*UST_XWIDE_W-1:0] chol_scale_next;
   output [A_W-1:0] chol_sc_out;
   output [IDX_W-1:0] chol_sc_out_row;
   output chol_sc_out_piv;
@@ -200,8 +200,8 @@ module ust_chol_pivots (
   /* verilator lint_on UNUSEDSIGNAL */
   wire chol_piv_soon_valid;
   wire chol_piv_soon_fail;
-  wire [UST_XWIDE_W-1:0] chol_piv_diag_q;
-  wire [UST_XWIDE_W-1:0] chol_piv_clamp_q;
+  wire [UST_XWIDE_W-1:0] chol_piv_diag_q_next;
+  wire [UST_XWIDE_W-1:0] chol_piv_clamp_q_next;
   reg [UST_WIDE_W-1:0] chol_piv_bdiag;
 
   always @(posedge clk) begin
@@ -269,8 +269,8 @@ module ust_chol_pivots (
       .piv_fail   (chol_piv_r_fail),
       .piv_r      (chol_piv_r),
       .piv_q      (chol_piv_q),
-      .piv_diag_q (chol_piv_diag_q),
-      .piv_clamp_q(chol_piv_clamp_q)
+      .piv_diag_q_next(chol_piv_diag_q_next),
+      .piv_clamp_q_next(chol_piv_clamp_q_next)
   );
 
   // 1/u_kk of every pivot, kept for back substitution
@@ -318,55 +318,28 @@ module ust_chol_pivots (
   reg [UST_XWIDE_W-1:0] chol_scale1;
   wire [UST_XWIDE_W-1:0] chol_bk_load_r = extend(chol_rinv[chol_bk_load_s[ROW_ADDR_W-1:0]]);
 
+  wire [UST_XWIDE_W-1:0] chol_scale0_next = (chol_piv_r_valid && !chol_piv_r_row[0]) ? chol_piv_q :
+      (chol_bk_load_scale && !chol_bk_load_sel) ? chol_bk_load_r : chol_scale0;
+  wire [UST_XWIDE_W-1:0] chol_scale1_next = (chol_piv_r_valid && chol_piv_r_row[0]) ? chol_piv_q :
+      (chol_bk_load_scale && chol_bk_load_sel) ? chol_bk_load_r : chol_scale1;
+
   always @(posedge clk) begin
-    if (chol_piv_r_valid && !chol_piv_r_row[0]) begin
-      chol_scale0 <= chol_piv_q;
-    end else if (chol_bk_load_scale && !chol_bk_load_sel) begin
-      chol_scale0 <= chol_bk_load_r;
-    end
-    if (chol_piv_r_valid && chol_piv_r_row[0]) begin
-      chol_scale1 <= chol_piv_q;
-    end else if (chol_bk_load_scale && chol_bk_load_sel) begin
-      chol_scale1 <= chol_bk_load_r;
-    end
+    chol_scale0 <= chol_scale0_next;
+    chol_scale1 <= chol_scale1_next;
   end
 
-  // An op meeting its q in the cycle the pivot unit gives it takes it from
-  // there. The pick among the two evaluators and the q register is decided a
-  // cycle ahead and kept once a bit, because the scale goes straight into the
-  // row units' products.
-  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_diag0;
-  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_clamp0;
-  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_reg0;
-  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_diag1;
-  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_clamp1;
-  (* keep *) reg [UST_XWIDE_W-1:0] chol_take_reg1;
+  // The scale of each parity is given as it will stand in the next cycle, so
+  // that the row units register their own copies of the picked scale. An op
+  // meeting its q in the cycle the pivot unit gives it takes the value from
+  // the evaluator that the pivot test picks, and any other op the q register.
   wire chol_soon0 = chol_piv_soon_valid && !chol_piv_soon_row[0];
   wire chol_soon1 = chol_piv_soon_valid && chol_piv_soon_row[0];
+  wire [UST_XWIDE_W-1:0] chol_fresh_q_next = chol_piv_soon_fail ? chol_piv_clamp_q_next :
+      chol_piv_diag_q_next;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chol_take_diag0  <= {UST_XWIDE_W{1'b0}};
-      chol_take_clamp0 <= {UST_XWIDE_W{1'b0}};
-      chol_take_reg0   <= {UST_XWIDE_W{1'b1}};
-      chol_take_diag1  <= {UST_XWIDE_W{1'b0}};
-      chol_take_clamp1 <= {UST_XWIDE_W{1'b0}};
-      chol_take_reg1   <= {UST_XWIDE_W{1'b1}};
-    end else begin
-      chol_take_diag0  <= {UST_XWIDE_W{chol_soon0 && !chol_piv_soon_fail}};
-      chol_take_clamp0 <= {UST_XWIDE_W{chol_soon0 && chol_piv_soon_fail}};
-      chol_take_reg0   <= {UST_XWIDE_W{!chol_soon0}};
-      chol_take_diag1  <= {UST_XWIDE_W{chol_soon1 && !chol_piv_soon_fail}};
-      chol_take_clamp1 <= {UST_XWIDE_W{chol_soon1 && chol_piv_soon_fail}};
-      chol_take_reg1   <= {UST_XWIDE_W{!chol_soon1}};
-    end
-  end
-
-  assign chol_scale = {
-    (chol_take_diag1 & chol_piv_diag_q) | (chol_take_clamp1 & chol_piv_clamp_q) |
-        (chol_take_reg1 & chol_scale1),
-    (chol_take_diag0 & chol_piv_diag_q) | (chol_take_clamp0 & chol_piv_clamp_q) |
-        (chol_take_reg0 & chol_scale0)
+  assign chol_scale_next = {
+    chol_soon1 ? chol_fresh_q_next : chol_scale1_next,
+    chol_soon0 ? chol_fresh_q_next : chol_scale0_next
   };
 
   // row scaler, pivot rows forward and X rows backward

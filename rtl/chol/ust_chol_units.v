@@ -6,10 +6,11 @@ module ust_chol_units (
     chol_unit_hot,
     chol_op_vec,
     chol_op_mult,
+    chol_op_cross,
     chol_op_conj,
     chol_op_keep,
     chol_op_par,
-    chol_scale,
+    chol_scale_next,
     chol_sum_old,
     chol_ld_packed,
     chol_unit_sum
@@ -27,6 +28,8 @@ module ust_chol_units (
   localparam ENG_W = 2;
   localparam UNITS = (UST_L_MAX > 8) ? 2 : 1;
   localparam OP_DEPTH = UST_CMUL_LAT;
+  localparam GROUP_LANES = 4;
+  localparam GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   input clk;
   input rst_n;
@@ -38,10 +41,11 @@ module ust_chol_units (
   /* verilator lint_on UNUSEDSIGNAL */
   input [ENGINES*A_W-1:0] chol_op_vec;
   input [ENGINES*UST_CWIDE_W-1:0] chol_op_mult;
+  input [ENGINES*UST_CWIDE_W-1:0] chol_op_cross;
   input [ENGINES-1:0] chol_op_conj;
   input [ENGINES*LANES-1:0] chol_op_keep;
   input [ENGINES-1:0] chol_op_par;
-  input [ENGINES*2*UST_XWIDE_W-1:0] chol_scale;
+  input [ENGINES*2*UST_XWIDE_W-1:0] chol_scale_next;
   input [ENGINES*A_W-1:0] chol_sum_old;
   input [A_W-1:0] chol_ld_packed;
   output [UNITS*A_W-1:0] chol_unit_sum;
@@ -99,6 +103,20 @@ module ust_chol_units (
       for (n = 0; n < ENGINES; n = n + 1) begin
         pick_half = pick_half | ({UST_WIDE_W{hot[n]}} &
             rows[n*A_W+lane*UST_CWIDE_W+half*UST_WIDE_W+:UST_WIDE_W]);
+      end
+    end
+  endfunction
+
+  function [UST_WIDE_W-1:0] pick_mult_half;
+    input [ENGINES*UST_CWIDE_W-1:0] mults;
+    input integer half;
+    input [ENGINES-1:0] hot;
+    integer n;
+    begin
+      pick_mult_half = {UST_WIDE_W{1'b0}};
+      for (n = 0; n < ENGINES; n = n + 1) begin
+        pick_mult_half = pick_mult_half | ({UST_WIDE_W{hot[n]}} &
+            mults[n*UST_CWIDE_W+half*UST_WIDE_W+:UST_WIDE_W]);
       end
     end
   endfunction
@@ -182,6 +200,19 @@ module ust_chol_units (
         assign unit_conj[vlane] = |(chol_op_conj & unit_pick_mult[vlane]);
       end
 
+      // The cross products take a second copy of the multiplier, picked by the
+      // vector's picks of the lane, so that each copy feeds two multipliers.
+      wire [LANES*UST_CWIDE_W-1:0] unit_cross;
+
+      for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_cross
+        assign unit_cross[vlane*UST_CWIDE_W+:UST_WIDE_W] = pick_mult_half(
+            chol_op_cross, 0, unit_pick_lane[2*vlane]
+        );
+        assign unit_cross[vlane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W] = pick_mult_half(
+            chol_op_cross, 1, unit_pick_lane[2*vlane+1]
+        );
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           unit_grant_r <= 1'b0;
@@ -207,13 +238,18 @@ module ust_chol_units (
       wire [ENG_W-1:0] unit_eng = unit_cm_eng[OP_DEPTH];
       wire [A_W-1:0] unit_old = pick_row(chol_sum_old, unit_eng);
 
-      // The scale goes to every lane's multipliers in the cycle it is picked, so each lane
-      // has its own copy of the pick, as for the vector, one-hot over probe and parity. A
-      // lane left alone, and every lane under a load, has no bit set and takes a zero scale.
-      (* keep *) reg [2*ENGINES-1:0] unit_scale_hot[0:LANES-1];
-      wire [LANES*UST_XWIDE_W-1:0] unit_scale;
+      // The scale goes to every lane's multipliers, so it is picked a cycle ahead, from the
+      // scales as they will stand, by a one-hot select over probe and parity kept once for
+      // each group of GROUP_LANES lanes, and registered once for each half of a lane. A lane
+      // left alone, and every lane under a load, registers a zero scale.
+      (* keep *) reg [2*ENGINES-1:0] unit_scale_sel[0:GROUPS-1];
+      (* keep *) reg [UST_XWIDE_W-1:0] unit_scale_lane[0:2*LANES-1];
+      wire [GROUPS*UST_XWIDE_W-1:0] unit_scale_picked;
+      wire [2*LANES*UST_XWIDE_W-1:0] unit_scale;
       wire unit_scale_valid;
       integer scale_pick;
+      integer group;
+      genvar scale_group;
 
       if (unit == 0) begin : g_scale_valid
         assign unit_scale_valid = unit_cm_v[OP_DEPTH-1];
@@ -223,26 +259,38 @@ module ust_chol_units (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            unit_scale_hot[lane] <= {(2 * ENGINES) {1'b0}};
+          for (group = 0; group < GROUPS; group = group + 1) begin
+            unit_scale_sel[group] <= {(2 * ENGINES) {1'b0}};
           end
         end else begin
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
+          for (group = 0; group < GROUPS; group = group + 1) begin
             for (scale_pick = 0; scale_pick < 2 * ENGINES; scale_pick = scale_pick + 1) begin
-              unit_scale_hot[lane][scale_pick] <= unit_scale_valid &&
-                  unit_cm_keep[OP_DEPTH-1][lane] &&
-                  (unit_cm_eng[OP_DEPTH-1] == scale_pick[ENG_W:1]) &&
-                  (unit_cm_par[OP_DEPTH-1] == scale_pick[0]);
+              unit_scale_sel[group][scale_pick] <=
+                  (unit_cm_eng[OP_DEPTH-2] == scale_pick[ENG_W:1]) &&
+                  (unit_cm_par[OP_DEPTH-2] == scale_pick[0]);
             end
           end
         end
       end
 
-      for (vlane = 0; vlane < LANES; vlane = vlane + 1) begin : g_scale
-        assign unit_scale[vlane*UST_XWIDE_W+:UST_XWIDE_W] = pick_scale_hot(
-            chol_scale, unit_scale_hot[vlane]
+      for (scale_group = 0; scale_group < GROUPS; scale_group = scale_group + 1) begin : g_pick
+        assign unit_scale_picked[scale_group*UST_XWIDE_W+:UST_XWIDE_W] = pick_scale_hot(
+            chol_scale_next, unit_scale_sel[scale_group]
         );
       end
+
+      always @(posedge clk) begin
+        for (lane = 0; lane < 2 * LANES; lane = lane + 1) begin
+          unit_scale_lane[lane] <= {UST_XWIDE_W{
+            unit_scale_valid && unit_cm_keep[OP_DEPTH-1][lane/2]
+          }} & unit_scale_picked[(lane/(2*GROUP_LANES))*UST_XWIDE_W+:UST_XWIDE_W];
+        end
+      end
+
+      for (vlane = 0; vlane < 2 * LANES; vlane = vlane + 1) begin : g_scale
+        assign unit_scale[vlane*UST_XWIDE_W+:UST_XWIDE_W] = unit_scale_lane[vlane];
+      end
+
       // A load row enters unit 0's fused stage in any cycle without an op. The
       // load flag is kept once a lane, a stage ahead, because it steers every lane.
       wire [LANES-1:0] unit_load;
@@ -267,6 +315,7 @@ module ust_chol_units (
           .clk           (clk),
           .rowop_vec     (unit_vec),
           .rowop_mult    (unit_mult),
+          .rowop_cross   (unit_cross),
           .rowop_conj    (unit_conj),
           .rowop_scale   (unit_scale),
           .rowop_load    (unit_load),

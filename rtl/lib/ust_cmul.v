@@ -2,6 +2,7 @@ module ust_cmul (
     clk,
     a,
     b,
+    b_cross,
     conj_b,
     y
 );
@@ -19,6 +20,7 @@ module ust_cmul (
   input clk;
   input [UST_CWIDE_W-1:0] a;
   input [UST_CWIDE_W-1:0] b;
+  input [UST_CWIDE_W-1:0] b_cross;
   input conj_b;
   output [2*OUT_W-1:0] y;
 
@@ -26,6 +28,13 @@ module ust_cmul (
   wire [UST_WIDE_W-1:0] cmul_a_imag = a[UST_CWIDE_W-1:UST_WIDE_W];
   wire [UST_WIDE_W-1:0] cmul_b_real = b[UST_WIDE_W-1:0];
   wire [UST_WIDE_W-1:0] cmul_b_imag = {b[UST_CWIDE_W-1] ^ conj_b, b[UST_CWIDE_W-2:UST_WIDE_W]};
+
+  // The cross products take b_cross, a copy of b that a user may drive from a pick of its own,
+  // so that no one net feeds all four multipliers.
+  wire [UST_WIDE_W-1:0] cmul_bx_real = b_cross[UST_WIDE_W-1:0];
+  wire [UST_WIDE_W-1:0] cmul_bx_imag = {
+    b_cross[UST_CWIDE_W-1] ^ conj_b, b_cross[UST_CWIDE_W-2:UST_WIDE_W]
+  };
 
   wire [OUT_W-1:0] cmul_rr;
   wire [OUT_W-1:0] cmul_ii;
@@ -56,7 +65,7 @@ module ust_cmul (
   ) u_mul_ri (
       .clk(clk),
       .a  (cmul_a_real),
-      .b  (cmul_b_imag),
+      .b  (cmul_bx_imag),
       .y  (cmul_ri)
   );
 
@@ -65,7 +74,7 @@ module ust_cmul (
   ) u_mul_ir (
       .clk(clk),
       .a  (cmul_a_imag),
-      .b  (cmul_b_real),
+      .b  (cmul_bx_real),
       .y  (cmul_ir)
   );
 

@@ -28,6 +28,7 @@ module ust_fp_fms (
   localparam WIN_W = C_TOP + MANT_W;
   localparam SUM_W = WIN_W + 1;
   localparam CHUNK_W = 13;
+  localparam PROD_CHUNK_W = 12;
   localparam CHUNKS = (SUM_W + CHUNK_W - 1) / CHUNK_W;
   localparam LESS_CHUNKS = (WIN_W + 7) / 8;
   localparam SHIFT_W = 7;
@@ -117,6 +118,50 @@ module ust_fp_fms (
     end
   endfunction
 
+  // The product's three rows go through one carry-save row and a chunked add
+  // of the same kind.
+  function [PROD_W-1:0] product_add;
+    input [PROD_W-1:0] first;
+    input [PROD_W-1:0] second;
+    input [PROD_W-1:0] third;
+    integer chunk;
+    reg carry;
+    reg [PROD_W-1:0] save_sum;
+    // the carry out of the top falls outside the product
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [PROD_W-1:0] save_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [PROD_W-1:0] left;
+    reg [PROD_CHUNK_W:0] sum_0;
+    reg [PROD_CHUNK_W:0] sum_1;
+    begin
+      save_sum = first ^ second ^ third;
+      save_carry = (first & second) | (first & third) | (second & third);
+      left = {save_carry[PROD_W-2:0], 1'b0};
+      carry = 1'b0;
+      for (chunk = 0; chunk < PROD_W / PROD_CHUNK_W; chunk = chunk + 1) begin
+        sum_0 = {1'b0, left[chunk*PROD_CHUNK_W+:PROD_CHUNK_W]} +
+            {1'b0, save_sum[chunk*PROD_CHUNK_W+:PROD_CHUNK_W]};
+        sum_1 = {1'b0, left[chunk*PROD_CHUNK_W+:PROD_CHUNK_W]} +
+            {1'b0, save_sum[chunk*PROD_CHUNK_W+:PROD_CHUNK_W]} + {{PROD_CHUNK_W{1'b0}}, 1'b1};
+        product_add[chunk*PROD_CHUNK_W+:PROD_CHUNK_W] = carry ? sum_1[PROD_CHUNK_W-1:0] :
+            sum_0[PROD_CHUNK_W-1:0];
+        carry = carry ? sum_1[PROD_CHUNK_W] : sum_0[PROD_CHUNK_W];
+      end
+    end
+  endfunction
+
+  // each bit of a window from the copy of its byte
+  function [WIN_W-1:0] byte_spread;
+    input [LESS_CHUNKS-1:0] parts;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < WIN_W; bit_index = bit_index + 1) begin
+        byte_spread[bit_index] = parts[bit_index/8];
+      end
+    end
+  endfunction
+
   // The order of the two windows is compared a byte at a time, apart from the
   // adders, so the pick of the magnitude waits on a short tree rather than on
   // the carry out of the subtraction.
@@ -178,6 +223,8 @@ module ust_fp_fms (
   reg fms_prod_sign_s1;
   reg fms_c_sign_s1;
   reg fms_prod_zero_s1;
+  // the subtraction flag again, once a byte of the window, for the inversion of stage 2
+  (* keep *) reg [LESS_CHUNKS-1:0] fms_sub_part_s1;
   reg fms_prod_sat_s1;
   reg fms_c_sat_s1;
 
@@ -194,14 +241,19 @@ module ust_fp_fms (
     fms_prod_sign_s1 <= ~(a[PROD_SIGN_BIT] ^ b[PROD_SIGN_BIT]);
     fms_c_sign_s1 <= c[SIGN_BIT];
     fms_prod_zero_s1 <= fms_prod_zero;
+    fms_sub_part_s1 <= {LESS_CHUNKS{
+      !fms_prod_zero && (~(a[PROD_SIGN_BIT] ^ b[PROD_SIGN_BIT]) ^ c[SIGN_BIT])
+    }};
     fms_prod_sat_s1 <= fms_prod_sat && !fms_prod_zero;
     fms_c_sat_s1 <= fms_c_sat;
   end
 
   // stage 2: product and aligned c
-  wire [PROD_W-1:0] fms_cross = {{HALF_W{1'b0}}, fms_hl_s1, {HALF_W{1'b0}}} +
-      {{HALF_W{1'b0}}, fms_lh_s1, {HALF_W{1'b0}}};
-  wire [PROD_W-1:0] fms_prod = {fms_hh_s1, fms_ll_s1} + fms_cross;
+  wire [PROD_W-1:0] fms_prod = product_add(
+      {fms_hh_s1, fms_ll_s1},
+      {{HALF_W{1'b0}}, fms_hl_s1, {HALF_W{1'b0}}},
+      {{HALF_W{1'b0}}, fms_lh_s1, {HALF_W{1'b0}}}
+  );
   wire [2*WIN_W-1:0] fms_c_wide = {fms_c_mant_s1, {C_TOP{1'b0}}, {WIN_W{1'b0}}} >> fms_right_s1;
   wire [WIN_W-1:0] fms_c_kept = fms_c_gone_s1 ? {WIN_W{1'b0}} : fms_c_wide[2*WIN_W-1:WIN_W];
   wire fms_c_lost = fms_c_gone_s1 ? |fms_c_mant_s1 : |fms_c_wide[WIN_W-1:0];
@@ -225,7 +277,7 @@ module ust_fp_fms (
 
   always @(posedge clk) begin
     fms_cwin_s2 <= {fms_c_kept[WIN_W-1:1], fms_c_kept[0] | fms_c_lost};
-    fms_pext_s2 <= {fms_sub_s1, fms_prod_win ^ {WIN_W{fms_sub_s1}}};
+    fms_pext_s2 <= {fms_sub_s1, fms_prod_win ^ byte_spread(fms_sub_part_s1)};
     fms_sub_s2 <= fms_sub_s1;
     fms_ref_exp_s2 <= fms_ref_exp_s1;
     fms_prod_sign_s2 <= fms_prod_sign_s1;

@@ -2,7 +2,8 @@ module ust_fp_recip_rsqrt (
     clk,
     a,
     r,
-    q
+    q,
+    q_next
 );
 
   // the shared constants are mostly unused here
@@ -34,6 +35,7 @@ module ust_fp_recip_rsqrt (
   input [UST_WIDE_W-1:0] a;
   output [UST_WIDE_W-1:0] r;
   output [UST_XWIDE_W-1:0] q;
+  output [UST_XWIDE_W-1:0] q_next;
 
   integer stage;
 
@@ -179,23 +181,35 @@ module ust_fp_recip_rsqrt (
   wire [UST_WIDE_FRAC_W-1:0] rr_recip_frac = rr_exact_s6 ? {UST_WIDE_FRAC_W{1'b0}} :
       rr_recip_rnd[UST_WIDE_FRAC_W-1:0];
 
+  // the reciprocal is also given a cycle ahead, for a user that registers its own copies
+  reg [UST_XWIDE_W-1:0] rr_q_round;
+
+  always @(*) begin
+    if (rr_nonpos_s6) begin
+      rr_q_round = X_SAT;
+    end else if (rr_sat_s6) begin
+      rr_q_round = X_ZERO;
+    end else begin
+      rr_q_round = {1'b0, rr_recip_exp[UST_XEXP_W-1:0], rr_recip_frac};
+    end
+  end
+
   reg [UST_WIDE_W-1:0] rr_r_s7;
   reg [UST_XWIDE_W-1:0] rr_q_s7;
 
   always @(posedge clk) begin
     if (rr_nonpos_s6) begin
       rr_r_s7 <= UST_WIDE_SAT;
-      rr_q_s7 <= X_SAT;
     end else if (rr_sat_s6) begin
       rr_r_s7 <= UST_WIDE_ZERO;
-      rr_q_s7 <= X_ZERO;
     end else begin
       rr_r_s7 <= {1'b0, rr_rsqrt_exp[UST_EXP_W-1:0], rr_rsqrt_rnd[UST_WIDE_FRAC_W-1:0]};
-      rr_q_s7 <= {1'b0, rr_recip_exp[UST_XEXP_W-1:0], rr_recip_frac};
     end
+    rr_q_s7 <= rr_q_round;
   end
 
   assign r = rr_r_s7;
   assign q = rr_q_s7;
+  assign q_next = rr_q_round;
 
 endmodule

@@ -488,3 +488,36 @@ bind ust_chol_fetch ust_chol_fetch_checker u_fetch_checker (
     .fetch_count(fetch_count),
     .fetch_fly  (fetch_fly)
 );
+
+// The cross products of every lane see the same multiplier as the direct ones, and both halves
+// of a lane the same scale.
+module ust_chol_rowop_checker #(
+    parameter int LANES = 17,
+    parameter int SCALE_W = 34
+) (
+    input logic clk,
+    input logic [LANES*64-1:0] rowop_mult,
+    input logic [LANES*64-1:0] rowop_cross,
+    input logic [2*LANES*SCALE_W-1:0] rowop_scale
+);
+
+  cross_copy_of_multiplier :
+  assert property (@(posedge clk) rowop_cross === rowop_mult);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    one_scale_a_lane :
+    assert property (@(posedge clk) rowop_scale[2*lane*SCALE_W+:SCALE_W] ===
+        rowop_scale[(2*lane+1)*SCALE_W+:SCALE_W]);
+  end
+
+endmodule
+
+bind ust_chol_rowop ust_chol_rowop_checker #(
+    .LANES  (LANES),
+    .SCALE_W(UST_XWIDE_W)
+) u_rowop_checker (
+    .clk        (clk),
+    .rowop_mult (rowop_mult),
+    .rowop_cross(rowop_cross),
+    .rowop_scale(rowop_scale)
+);

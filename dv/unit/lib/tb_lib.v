@@ -47,6 +47,7 @@ module tb_lib;
   reg [UST_WIDE_W-1:0] rr_a;
   wire [UST_WIDE_W-1:0] rr_r;
   wire [UST_XWIDE_W-1:0] rr_q;
+  wire [UST_XWIDE_W-1:0] rr_q_next;
 
   reg [UST_WIDE_W-1:0] fms_c;
   reg [UST_WIDE_W-1:0] fms_a;
@@ -98,11 +99,12 @@ module tb_lib;
   );
 
   ust_cmul u_cmul (
-      .clk   (clk),
-      .a     (cmul_a),
-      .b     (cmul_b),
-      .conj_b(cmul_conj_b),
-      .y     (cmul_y)
+      .clk    (clk),
+      .a      (cmul_a),
+      .b      (cmul_b),
+      .b_cross(cmul_b),
+      .conj_b (cmul_conj_b),
+      .y      (cmul_y)
   );
 
   ust_fp_narrow u_narrow (
@@ -134,10 +136,11 @@ module tb_lib;
   );
 
   ust_fp_recip_rsqrt u_recip_rsqrt (
-      .clk(clk),
-      .a  (rr_a),
-      .r  (rr_r),
-      .q  (rr_q)
+      .clk   (clk),
+      .a     (rr_a),
+      .r     (rr_r),
+      .q     (rr_q),
+      .q_next(rr_q_next)
   );
 
   ust_fp_fms u_fms (
@@ -170,11 +173,12 @@ module tb_lib;
   ust_cmul #(
       .OUT_EXP_W(UST_XEXP_W)
   ) u_cmul_x (
-      .clk   (clk),
-      .a     (cmulx_a),
-      .b     (cmulx_b),
-      .conj_b(cmulx_conj_b),
-      .y     (cmulx_y)
+      .clk    (clk),
+      .a      (cmulx_a),
+      .b      (cmulx_b),
+      .b_cross(cmulx_b),
+      .conj_b (cmulx_conj_b),
+      .y      (cmulx_y)
   );
 
   ust_fp_fms #(

@@ -502,6 +502,11 @@ async def test_recip_rsqrt(dut):
         worst_q = max(worst_q, error_q)
         if q >> lib_ref.X_SIGN_SHIFT or lib_ref.x_kind(q) != "num" or error_q > 1.0:
             errors.append(f"recip({a:#x}) = {q:#x}, {error_q:.3f} ulp")
+    # q_next gives each reciprocal a cycle ahead of q
+    early = await stream(dut, [dut.rr_a], [dut.rr_q_next], vectors, RECIP_RSQRT_LAT - 1)
+    for (a,), (_, q), (q_next,) in zip(vectors, results, early):
+        if q_next != q:
+            errors.append(f"q_next({a:#x}) = {q_next:#x}, q a cycle later {q:#x}")
     dut._log.info(
         f"ust_fp_recip_rsqrt: {count} vectors, largest error {worst_r:.3f} ulp (rsqrt), "
         f"{worst_q:.3f} ulp (reciprocal), {len(errors)} failures"
