@@ -406,7 +406,10 @@ Each operation takes the operands, and rounds, that a serial evaluation in the o
 interface specification would. The first round starts about 37 cycles after p(0). A round is
 decided in the cycle after its last evaluation, from spans of the four brackets it can keep that
 are formed while it runs, so the next round starts 10 cycles after the third probe of a round
-leaves ``ust_chol``. The scale check takes about 26 cycles. ``pwr_done`` waits until no operation
+leaves ``ust_chol``. The two lower quarter points are placed in one cycle. The upper one,
+lo + floor(3 span / 4), is formed as lo + span / 2 + span / 4 plus a carry where both low bits of
+the span are set, through a registered carry-save row, and its add lands in the round's first
+cycle, two cycles before the third probe can start. The scale check takes about 26 cycles. ``pwr_done`` waits until no operation
 is pending or in flight, because a mu = 0 finish can leave the bound operations of probe 0
 running, and a command must never take a result of the one before.
 
