@@ -495,7 +495,8 @@ Arithmetic
      - ``test_lib.test_rsqrt``
      - branch coverage of ``ust_fp_rsqrt``
    * - the solver's reciprocal within 1 ulp beside its reciprocal square root within 2 ulp,
-       in the extended format over the whole wide range, zero, negative and saturated inputs
+       in the extended format over the whole wide range, zero, negative and saturated inputs,
+       and the reciprocal given a cycle ahead equal to the one that follows
      - ``test_lib.test_recip_rsqrt``
      - branch coverage of ``ust_fp_recip_rsqrt``
    * - fused multiply-subtract rounded once, with cancellation, far exponents, zero products and
