@@ -6,6 +6,7 @@ import pytest
 import bf
 import ust_job as uj
 import ust_model as um
+import wmmse_float as wf
 import wmmse_ref as wr
 
 SHAPES = [
@@ -261,13 +262,13 @@ def test_random_job_invariants(case):
         assert abs(value - want) <= 1e-9 * abs(want)
 
 
-def test_model_close_to_textbook_wmmse():
+def test_model_close_to_float_run():
     rng = np.random.default_rng(7)
     job = uj.random_job(rng, 16, [(2, 2), (2, 1), (4, 2), (1, 1)], snr_db=10.0, spread_db=10.0, iters=4)
     res = model_of(job)
-    ref = wr.wmmse(job.h, job.users, np.array(job.alpha), np.array(job.sigma2), job.power,
-                   res.v_history[0], 4, job.rounds)
-    assert np.allclose(ref.wsr, res.wsr_all, rtol=1e-3)
+    ref = wf.wmmse(job.h, job.users, np.array(job.alpha), np.array(job.sigma2), job.power,
+                   res.v_history[0], 4, job.rounds, stop_rules=False)
+    assert np.allclose(ref.wsr_all, res.wsr_all, rtol=1e-3)
 
 
 def test_warm_start_scaled_down_only():

@@ -13,7 +13,7 @@ model-test test-top test-top-small test-top-verilator: export OMP_NUM_THREADS = 
 # pytest exits 5 when it collects nothing, which fails the recipe as any other non-zero code
 model-test:
 	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=$(TOP_PYTHONPATH) \
-	  $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py $(ROOT)/dv/top/test_check.py
+	  $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py test_float_run.py $(ROOT)/dv/top/test_check.py
 
 test-top:
 	$(call sim_cocotb,$(ROOT)/build/top,ust_top,-F $(ROOT)/dv/sim_large.f,test_top,$(TOP_PYTHONPATH))
