@@ -75,6 +75,7 @@ def probe(b_mat, d_mat, mu, budget, absent=None):
     n = b_mat.shape[0]
     if absent is None:
         absent = np.zeros(n, dtype=bool)
+    b_mat, d_mat = without_absent(b_mat, d_mat, absent)
     a = b_mat + mu * np.eye(n)
     a[absent, absent] = 1.0
     low = np.zeros_like(a)
