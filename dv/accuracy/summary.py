@@ -62,7 +62,8 @@ def main():
             misses.append(f"{label}: {row['error']}")
         elif abs(row["deviation"]) > TOLERANCE:
             misses.append(f"{label}: WSR {row['wsr_block']:.5g}, reference {row['wsr_ref']:.5g} "
-                          f"({100.0 * row['deviation']:+.2f}%), status {row['status']:#010x} "
+                          f"({100.0 * row['deviation']:+.2f}%), {row['count']} iteration(s), "
+                          f"mu {row['mu']:.4g} against {row['mu_ref']:.4g}, status {row['status']:#010x} "
                           f"({decode(row['status'])})")
             miss_rows.append(row)
 
@@ -87,6 +88,16 @@ def main():
         print(f"accuracy: {len(model_diffs)} job(s) differ from the reference model beyond its tolerances")
         for line in model_diffs:
             print("  " + line)
+    # the float64 run follows the block's count; its own stopping rules are a diagnostic only
+    stopped = [row for row in by_seed.values() if "count" in row and row["own_count"] != row["count"]]
+    failed = [row for row in by_seed.values() if row.get("ref_stop") == "search_fail"]
+    if stopped:
+        seeds = ", ".join(str(row["seed"]) for row in sorted(stopped, key=lambda row: row["seed"]))
+        print(f"accuracy: the float64 run would stop elsewhere by its own rules in {len(stopped)} job(s): "
+              f"seeds {seeds}")
+    if failed:
+        seeds = ", ".join(str(row["seed"]) for row in sorted(failed, key=lambda row: row["seed"]))
+        print(f"accuracy: the float64 run ended on a failed search in {len(failed)} job(s): seeds {seeds}")
     rate = passed / args.jobs
     print(f"accuracy: {passed} of {args.jobs} within 2% ({100.0 * rate:.1f}%), target 95%")
     rated_rows = [row for row in by_seed.values() if "deviation" in row]

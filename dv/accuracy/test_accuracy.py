@@ -7,7 +7,7 @@ from cocotbext.axi import AxiResp
 
 import bf
 import ust_model as um
-import wmmse_ref
+import wmmse_float as wf
 from accuracy_cases import job_for
 from ust_bench import Bench
 from ust_check import POWER_CEILING, POWER_FLOOR, check_job, describe
@@ -17,6 +17,7 @@ SHARD = int(os.environ.get("ACCURACY_SHARD", "0"))
 SHARDS = int(os.environ.get("ACCURACY_SHARDS", "1"))
 OUTPUT = os.environ.get("ACCURACY_OUTPUT", "accuracy.json")
 WATCHDOG = 150_000
+STOP_BITS = um.BIT_NONMONOTONE | um.BIT_CONVERGED | um.BIT_SEARCH_FAIL
 
 
 def save(rows):
@@ -55,15 +56,20 @@ async def test_accuracy(dut):
             save(rows)
             continue
 
-        # both precoders rated in float64 on the same channel
+        # the float64 run from the same start, for the iterations that produced the emitted V
         desc = expected.desc
         v_block = bf.image_matrix(obs.v_image, desc.n_layers, desc.m).T
         record_mu = bf.wide_value(obs.record[2])
-        start = expected.v_history[0]
-        reference = wmmse_ref.wmmse(expected.h, desc.users, desc.alpha, desc.sigma2, desc.power, start,
-                                    desc.iters, desc.rounds)
+        count = wf.record_iterations(status, obs.record[3], STOP_BITS)
+        start = wf.start(expected.h, desc.users, desc.power, job.v_warm if desc.warm else None)
+        reference = wf.wmmse(expected.h, desc.users, desc.alpha, desc.sigma2, desc.power, start, count,
+                             desc.rounds, stop_rules=False)
+        own = wf.wmmse(expected.h, desc.users, desc.alpha, desc.sigma2, desc.power, start, desc.iters,
+                       desc.rounds, threshold=desc.threshold)
         wsr_block = um.sum_rate(expected.h, v_block, desc.users, desc.alpha, desc.sigma2)
         wsr_ref = um.sum_rate(expected.h, reference.v, desc.users, desc.alpha, desc.sigma2)
+        row.update(count=count, mu_ref=reference.mu, ref_stop=reference.stop, own_stop=own.stop,
+                   own_count=own.iterations)
         p_block = um.power(v_block)
         row.update(wsr_block=wsr_block, wsr_ref=wsr_ref, deviation=(wsr_block - wsr_ref) / wsr_ref,
                    mu=record_mu, power_ratio=p_block / desc.power, seconds=round(time.monotonic() - began, 1))
