@@ -386,3 +386,33 @@ run in every solver unit test.
      - None needed. The multiplier is taken from the queue head in every cycle the back op is
        requested, the grant cycle included, and the queue moves at the grant's clock edge.
      - ``back_multiplier_of_grant``; the X results of every solver unit test
+
+Accuracy reference
+------------------
+
+After release 1.0 the reference of the accuracy campaign was read again against the requirement
+that the emitted V be compared with a float64 WMMSE run with the same start, iteration count and
+rounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - The reference used a search of its own (a tangent bound from a minimum-norm solve at
+       mu = 0, no 2^16 P rule) and ran the descriptor's iteration limit where the block had
+       stopped early. At one or two rounds the bounds decide mu, so 20 of the 200 jobs missed by
+       the difference between two searches, while the block matched the reference model on all
+       200.
+     - high
+     - The reference is the algorithm of the interface specification in float64, with the same
+       search rules, bounds and fallbacks, run for the iterations that produced the emitted V as
+       the record gives them. The textbook form of the update is kept as an independent check at
+       equal mu.
+     - ``make accuracy``; ``test_float_run`` (each search rule of the reference, and
+       ``test_textbook_equals_push_through``)

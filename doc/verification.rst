@@ -692,15 +692,86 @@ Accuracy campaign
 -----------------
 
 ``make accuracy`` runs 200 seeded jobs on the large build, outside CI. Each emitted V is rated in
-float64 by the sum-rate of the MMSE receivers and set against a textbook float64 WMMSE run
-(``dv/model/wmmse_ref.py``) from the same start V, with the same iteration count and rounds and
-no stopping rules. A job counts when its sum-rate is within 2% of the reference, and the
-requirement is 95% of the 200. Every miss is printed as a list, together with the worst
-deviation and the power range over the jobs that ended with mu > 0. Each miss carries its status
-word decoded into the stopping rule (NONMONOTONE, CONVERGED, SEARCH_FAIL or the iteration limit)
-and the flags MU0_INFEASIBLE, NUMERIC and START_V, and the misses are counted by stopping rule,
-by round count and by MU0_INFEASIBLE. The power bound and the 0.97 P floor are checked on every
-job, and a job that breaks either fails the run.
+float64 by the sum-rate of the MMSE receivers and set against the float64 run of the interface
+specification's algorithm (``dv/model/wmmse_float.py``) from the same start V and with the same
+rounds. A job counts when its sum-rate is within 2% of the reference, and the requirement is 95%
+of the 200.
+
+The reference is the algorithm of the interface specification with every quantity held in
+float64 and none of the block's formats: the same start, the same update through W_k, C_k, T_k,
+G, B and D, the same multiplier search (probe 0 alone at mu = 0, its infeasibility rules, the
+bounds and their fallbacks, the quarter points, the final probe) and the scale pass. Three rules
+are carried over with these changes:
+
+- Saturation becomes float64 overflow. A probe is infeasible when ||Y||_F^2, ||X||_F^2 or p is
+  not finite.
+- The quarter points are placed in the wide bit pattern of the two ends of the bracket, as in
+  the block, and each probe runs at the value of its pattern. The ends are rounded to the wide
+  format only to place the points. While the upper end is still the initial bound, the final
+  probe and the answer use that bound in float64.
+- A layer is absent from a search when its diagonal of B is below 2^-126, the value below which
+  the wide format flushes it to zero. Its row and column of A are those of the identity and its
+  row of D is zero in every probe of that search, and the bounds are formed from that system.
+
+The reference runs for the iterations that produced the emitted V. That count is read from the
+record: it is n when the iteration limit ended the job, and n - 1 when NONMONOTONE, CONVERGED or
+SEARCH_FAIL is set. The reference applies no stopping rule of its own during the campaign. For
+each job it is also run with the guard and the convergence test to the descriptor's limit, and
+the summary lists the jobs in which that run would stop at another count. It does not change the
+figure.
+
+Every miss is printed as a list, together with the worst deviation and the power range over the
+jobs that ended with mu > 0. Each miss carries the iteration count, the block's and the
+reference's mu, and its status word decoded into the stopping rule (NONMONOTONE, CONVERGED,
+SEARCH_FAIL or the iteration limit) and the flags MU0_INFEASIBLE, NUMERIC and START_V. The misses
+are counted by stopping rule, by round count and by MU0_INFEASIBLE. The power bound and the
+0.97 P floor are checked on every job, and a job that breaks either fails the run.
+
+The textbook form of the update, V = (sum_k alpha_k H_k^H U_k W_k U_k^H H_k + mu I)^-1 times the
+stacked alpha_k H_k^H U_k W_k, is kept in ``dv/model/wmmse_ref.py`` as an independent check of
+the push-through form. ``test_float_run.test_textbook_equals_push_through`` solves every feasible
+probe of four iterations of six seeded jobs both ways and requires the two V to agree to 10^-8 of
+their norm. The jobs include weak users 40 dB down, L = M with one and two streams a user, and
+identical channels, whose probe 0 fails its pivot test.
+
+The search rules of the reference are pinned by the model tests in ``dv/model/test_float_run.py``,
+run by ``make model-test``. Each expected value is derived by hand or computed independently of
+the search, for example from the closed form of p(mu) for a diagonal B. The clamp of mu_lo to
+at most mu_hi has no test, because the tangent and fallback lower bounds lie below the upper
+bound in exact arithmetic and only rounding could reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - rule
+   * - ``test_probe_zero_fails_norm_rule``
+     - probe 0 infeasible by ||Y||_F^2 > 2^16 P, the fallback bounds 2^-24 tr(B) and
+       ||D||_F^2 / (4P), and every probe of three rounds at hand-placed quarter points
+   * - ``test_probe_zero_fails_pivot``, ``test_probe_zero_pivot_bound_at_or_below_floor``
+     - the relative pivot test at exactly 2^-14 of the diagonal, and the fallback lower bound from
+       the smallest diagonal up to the failing row
+   * - ``test_tangent_lower_bound``, ``test_upper_bound_from_trace_when_smaller``
+     - a feasible probe 0, the tangent bound, both terms of the upper bound, and the final mu
+       against the root of the closed form
+   * - ``test_final_probe_at_the_initial_upper_bound``, ``test_final_probe_keeps_the_float64_bound``
+     - the final probe when no round moves the upper end, and its mu in float64
+   * - ``test_budget_met_at_mu_zero``
+     - a feasible probe 0 within the budget ends the search
+   * - ``test_absent_layer_threshold``, ``test_every_layer_absent``,
+       ``test_absent_layer_does_not_steer_the_search``, ``test_zero_channel_user``
+     - the absent-layer rule on both sides of 2^-126, with every layer absent, against the same
+       system without the layer, and in a job with a zero-channel user against the same job
+       without that user
+   * - ``test_stopped_by_the_guard``, ``test_guard_before_convergence``,
+       ``test_stopped_by_convergence``
+     - the guard before the convergence test, with every sum-rate recomputed from the MMSE
+       covariance, and the campaign's fixed count reaching the same V as the guard
+   * - ``test_iterations_from_the_record``
+     - the count read from the record against the model's emitted V
+   * - ``test_scale_pass_holds_power``
+     - the scale pass when mu > 0 and when mu = 0
 
 Configurations are drawn by ``dv/accuracy/accuracy_cases.py`` from one fixed master seed
 (0x55a7c3) and the job's index, so the set is the same on every run. The master seed was set
