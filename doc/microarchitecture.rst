@@ -665,8 +665,8 @@ so the row passes unchanged and stays the identity row, its pivot is 1 and its Y
 zero. The entries of column i in the rows above an absent row i are not cleared at the load,
 because row i arrives after them. They are used only by ops on target i, which pass their row
 unchanged, and by back ops of step i, whose z_i is zero, so they never reach a pivot, Y, X or a
-norm. For a Gram matrix each of them is at most sqrt(B_jj) times a row of G whose products all
-flush, so none saturates. A B driven at the unit's ports that is not a Gram matrix can put a
+norm. For a Gram matrix each of them is at most sqrt(B_jj) times the norm of row i of G, whose
+products all flush, so none saturates. A B driven at the unit's ports that is not a Gram matrix can put a
 saturated u_ji there, and the saturation flag below then marks the probe infeasible.
 
 Back substitution
