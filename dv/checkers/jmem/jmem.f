@@ -1,0 +1,2 @@
+ust_jmem_checker.sv
+ust_jmem_bind.sv

@@ -1,0 +1,2 @@
+ust_jrot_checker.sv
+ust_jrot_bind.sv

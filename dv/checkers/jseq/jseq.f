@@ -1,0 +1,2 @@
+ust_jseq_checker.sv
+ust_jseq_bind.sv

@@ -1,0 +1,20 @@
+bind ust_jseq ust_jseq_checker u_jseq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .jctl_run_start(jctl_run_start),
+    .jang_rot_valid(jang_rot_valid),
+    .jang_rot_pair(jang_rot_pair),
+    .jrot_mem_we(jrot_mem_we),
+    .jrot_mem_addr(jrot_mem_addr),
+    .jdma_vec_start(jdma_vec_start),
+    .jdma_vec_credit(jdma_vec_credit),
+    .jseq_mem_re(jseq_mem_re),
+    .jseq_mem_addr(jseq_mem_addr),
+    .jseq_op_valid(jseq_op_valid),
+    .jseq_op_bubble(jseq_op_bubble),
+    .jseq_op_side(jseq_op_side),
+    .jseq_op_slice(jseq_op_slice),
+    .jseq_op_pair(jseq_op_pair),
+    .jseq_op_mode(jseq_op_mode),
+    .rt_entry_valid(rt_valid[rt_res_par][jang_rot_pair])
+);

@@ -1,0 +1,6 @@
+ust_jrot_lane.v
+ust_jrot_dot.v
+ust_jrot_comb.v
+ust_jrot_round.v
+ust_jrot_gram.v
+ust_jrot.v

@@ -1,0 +1,126 @@
+module ust_jrot_lane (
+    clk,
+    lane_p,
+    lane_q,
+    lane_cp,
+    lane_cq,
+    lane_s,
+    lane_p_out,
+    lane_q_out
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam DELAY = UST_CMUL_LAT - UST_MUL_LAT;
+
+  input clk;
+  input [UST_CWIDE_W-1:0] lane_p;
+  input [UST_CWIDE_W-1:0] lane_q;
+  input [UST_WIDE_W-1:0] lane_cp;
+  input [UST_WIDE_W-1:0] lane_cq;
+  input [UST_CWIDE_W-1:0] lane_s;
+  output [UST_CWIDE_W-1:0] lane_p_out;
+  output [UST_CWIDE_W-1:0] lane_q_out;
+
+  // conj(s) q and s p
+  wire [UST_CWIDE_W-1:0] lane_sq;
+  wire [UST_CWIDE_W-1:0] lane_sp;
+
+  ust_cmul u_cmul_sq (
+      .clk(clk),
+      .a(lane_q),
+      .b(lane_s),
+      .conj_b(1'b1),
+      .y(lane_sq)
+  );
+
+  ust_cmul u_cmul_sp (
+      .clk(clk),
+      .a(lane_p),
+      .b(lane_s),
+      .conj_b(1'b0),
+      .y(lane_sp)
+  );
+
+  // c p and c q
+  wire [UST_CWIDE_W-1:0] lane_cp_p;
+  wire [UST_CWIDE_W-1:0] lane_cq_q;
+
+  ust_fp_mul u_mul_p_real (
+      .clk(clk),
+      .a  (lane_cp),
+      .b  (lane_p[UST_WIDE_W-1:0]),
+      .y  (lane_cp_p[UST_WIDE_W-1:0])
+  );
+
+  ust_fp_mul u_mul_p_imag (
+      .clk(clk),
+      .a  (lane_cp),
+      .b  (lane_p[UST_CWIDE_W-1:UST_WIDE_W]),
+      .y  (lane_cp_p[UST_CWIDE_W-1:UST_WIDE_W])
+  );
+
+  ust_fp_mul u_mul_q_real (
+      .clk(clk),
+      .a  (lane_cq),
+      .b  (lane_q[UST_WIDE_W-1:0]),
+      .y  (lane_cq_q[UST_WIDE_W-1:0])
+  );
+
+  ust_fp_mul u_mul_q_imag (
+      .clk(clk),
+      .a  (lane_cq),
+      .b  (lane_q[UST_CWIDE_W-1:UST_WIDE_W]),
+      .y  (lane_cq_q[UST_CWIDE_W-1:UST_WIDE_W])
+  );
+
+  // real products wait for the complex ones
+  reg [UST_CWIDE_W-1:0] lane_cp_p_dly[0:DELAY-1];
+  reg [UST_CWIDE_W-1:0] lane_cq_q_dly[0:DELAY-1];
+  integer stage;
+
+  always @(posedge clk) begin
+    lane_cp_p_dly[0] <= lane_cp_p;
+    lane_cq_q_dly[0] <= lane_cq_q;
+    for (stage = 1; stage < DELAY; stage = stage + 1) begin
+      lane_cp_p_dly[stage] <= lane_cp_p_dly[stage-1];
+      lane_cq_q_dly[stage] <= lane_cq_q_dly[stage-1];
+    end
+  end
+
+  wire [UST_CWIDE_W-1:0] lane_a = lane_cp_p_dly[DELAY-1];
+  wire [UST_CWIDE_W-1:0] lane_d = lane_cq_q_dly[DELAY-1];
+
+  // p' = c p - conj(s) q
+  ust_fp_add u_add_p_real (
+      .clk(clk),
+      .a  (lane_a[UST_WIDE_W-1:0]),
+      .b  ({~lane_sq[UST_WIDE_W-1], lane_sq[UST_WIDE_W-2:0]}),
+      .y  (lane_p_out[UST_WIDE_W-1:0])
+  );
+
+  ust_fp_add u_add_p_imag (
+      .clk(clk),
+      .a  (lane_a[UST_CWIDE_W-1:UST_WIDE_W]),
+      .b  ({~lane_sq[UST_CWIDE_W-1], lane_sq[UST_CWIDE_W-2:UST_WIDE_W]}),
+      .y  (lane_p_out[UST_CWIDE_W-1:UST_WIDE_W])
+  );
+
+  // q' = s p + c q
+  ust_fp_add u_add_q_real (
+      .clk(clk),
+      .a  (lane_sp[UST_WIDE_W-1:0]),
+      .b  (lane_d[UST_WIDE_W-1:0]),
+      .y  (lane_q_out[UST_WIDE_W-1:0])
+  );
+
+  ust_fp_add u_add_q_imag (
+      .clk(clk),
+      .a  (lane_sp[UST_CWIDE_W-1:UST_WIDE_W]),
+      .b  (lane_d[UST_CWIDE_W-1:UST_WIDE_W]),
+      .y  (lane_q_out[UST_CWIDE_W-1:UST_WIDE_W])
+  );
+
+endmodule

@@ -1,0 +1,91 @@
+module ust_jrot_round (
+    clk,
+    round_exp,
+    round_sum,
+    round_y
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  `include "ust_jev.vh"
+  `include "ust_jcore.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam EXP_W = UST_JDOT_EXP_W;
+  localparam SUM_W = UST_JDOT_SUM_W;
+  localparam MAG_W = SUM_W - 1;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam LZC_W = 6;
+  localparam CALC_W = 12;
+
+  // A sum S at exponent E stands for S 2^(E - 300), so a leading one at bit L gives the biased
+  // exponent L + E - 173.
+  localparam signed [CALC_W-1:0] EXP_OFFSET = MAG_W - 1 - 173;
+  localparam signed [CALC_W-1:0] EXP_MAX = 254;
+  localparam signed [CALC_W-1:0] EXP_MIN = 1;
+
+  input clk;
+  input [EXP_W-1:0] round_exp;
+  input signed [SUM_W-1:0] round_sum;
+  output [UST_WIDE_W-1:0] round_y;
+
+  function [LZC_W-1:0] leading_zeros;
+    input [MAG_W-1:0] value;
+    integer i;
+    reg found;
+    begin
+      leading_zeros = MAG_W[LZC_W-1:0];
+      found = 1'b0;
+      for (i = MAG_W - 1; i >= 0; i = i - 1) begin
+        if (value[i] && !found) begin
+          leading_zeros = MAG_W[LZC_W-1:0] - 1 - i[LZC_W-1:0];
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // stage 1: magnitude and leading zeros
+  wire round_neg = round_sum[SUM_W-1];
+  wire [MAG_W-1:0] round_mag = round_neg ? -round_sum[MAG_W-1:0] : round_sum[MAG_W-1:0];
+
+  reg [MAG_W-1:0] round_mag_s1;
+  reg [LZC_W-1:0] round_lzc_s1;
+  reg round_sign_s1;
+  reg round_zero_s1;
+  reg signed [CALC_W-1:0] round_exp_s1;
+
+  always @(posedge clk) begin
+    round_mag_s1 <= round_mag;
+    round_lzc_s1 <= leading_zeros(round_mag);
+    round_sign_s1 <= round_neg;
+    round_zero_s1 <= (round_mag == {MAG_W{1'b0}});
+    round_exp_s1 <= $signed({{(CALC_W - EXP_W) {1'b0}}, round_exp}) + EXP_OFFSET;
+  end
+
+  // stage 2: normalize, round to nearest even, flush and saturate
+  wire [MAG_W-1:0] round_norm = round_mag_s1 << round_lzc_s1;
+  wire [MANT_W-1:0] round_mant = round_norm[MAG_W-1-:MANT_W];
+  wire round_guard = round_norm[MAG_W-1-MANT_W];
+  wire round_sticky = |round_norm[MAG_W-2-MANT_W:0];
+  wire round_up = round_guard & (round_sticky | round_mant[0]);
+  wire [MANT_W:0] round_mant_rnd = {1'b0, round_mant} + {{MANT_W{1'b0}}, round_up};
+  wire signed [CALC_W-1:0] round_exp_rnd = round_exp_s1 -
+      $signed({{(CALC_W - LZC_W) {1'b0}}, round_lzc_s1}) +
+      $signed({{(CALC_W - 1) {1'b0}}, round_mant_rnd[MANT_W]});
+
+  reg [UST_WIDE_W-1:0] round_y_s2;
+
+  always @(posedge clk) begin
+    if (round_zero_s1 || round_exp_rnd < EXP_MIN) begin
+      round_y_s2 <= {UST_WIDE_W{1'b0}};
+    end else if (round_exp_rnd > EXP_MAX) begin
+      round_y_s2 <= {round_sign_s1, UST_WIDE_SAT[UST_WIDE_W-2:0]};
+    end else begin
+      round_y_s2 <= {round_sign_s1, round_exp_rnd[UST_EXP_W-1:0], round_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+    end
+  end
+
+  assign round_y = round_y_s2;
+
+endmodule
