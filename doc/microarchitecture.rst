@@ -1191,3 +1191,247 @@ from ``ust_jrot`` during the core run, never both in a cycle) and one slice read
 ``ust_jseq`` (``jseq_mem_re``, ``jseq_mem_addr``), whose data ``jmem_rd_data`` follows the address
 by ``UST_JEV_MEM_RD_LAT`` cycles. A read of a slice in the cycle of a write to the same slice is
 never issued.
+
+Sweep core
+~~~~~~~~~~
+
+The sweep core is ``ust_jseq``, ``ust_jmem`` and ``ust_jrot``. It runs a job as a sequence of
+passes over column pairs. ``ust_jseq`` issues the slice reads of one pair at a time (slice 0 of p,
+slice 0 of q, then slice 1 of each when M > 32), ``ust_jmem`` returns each slice two cycles later,
+and ``ust_jrot`` sends both columns of the pair through its 16 lanes, half a slice a cycle. A pair
+therefore takes two cycles at M <= 32 and four above. Every pass uses the same path and differs
+only in what the lanes apply and where their results go.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - pairs, in issue order
+     - lanes apply
+     - results go to
+   * - first Gram pass
+     - (2i, 2i+1) for i = 0 to P-1
+     - the identity
+     - Gram sums of each pair, requests for step 1
+   * - sweep step
+     - (t[i], b[i]) of the step's arrangement
+     - (c, s) of the pair from the rotation table
+     - the column store, and the Gram sums of the next step's pairs
+   * - norm pass
+     - (2i, 2i+1)
+     - the identity
+     - alpha and the largest part of each column c < M
+   * - scale pass
+     - (c, c) with c the column of rank r, r = 0 to B_out-1
+     - 1/sigma of rank r, s = 0
+     - the eigenvector stream
+
+Column store
+^^^^^^^^^^^^
+
+``ust_jmem`` holds A in 32 ``ust_ram_1r1w`` wrappers of 128 words by 64 bits, each of which maps to
+one fakeregfile_128x64 macro. Wrapper e holds element e of every slice, and the word address is
+2 x column + slice. One write port serves the load (``jdma_mem_*``) and the sweep
+(``jrot_mem_*``), which never write in the same cycle. The macro registers its read data on the
+read clock (its Liberty view has a rising-edge arc from ``rclk`` to ``rdata_out``), and ``ust_jmem``
+registers it once more before it leaves the unit, so the read latency is two cycles
+(``UST_JEV_MEM_RD_LAT``). The second register keeps the wires from the 32 macros to the lanes out
+of the macro's access time. The simulation model returns the old word when a slice is read on
+the edge that writes it, which the Liberty view does not describe. The core never issues such a
+read, and a bound assertion checks it, so nothing depends on that behaviour.
+
+Sequencer
+^^^^^^^^^
+
+``ust_jseq`` keeps the arrangement t[0..31], b[0..31] in flops and moves it at the end of every
+sweep step by the rule of the specification. A pair is issued whole: its 2 or 4 reads go out on
+consecutive cycles, each with an operation word for ``ust_jrot`` (below). A sweep pair i is
+issued only when three conditions hold in the same cycle: its rotation is in the table, and
+neither of its columns is marked in the scoreboard.
+
+The rotation table holds (c, s) for 2 x 32 pairs, one half per step parity, with a valid bit per
+entry. Results of ``ust_jang`` arrive in request order, which is pair order within a step, so the
+write half flips after pair P-1. A sweep pair clears its entry when it issues. The first Gram
+pass writes no column, and its requests fill the table for step 1.
+
+The scoreboard has one bit per column. A sweep pair sets the bits of both its columns when it
+issues, and the write of the column's last slice clears it. A column is next read at least one
+dependence chain later, so the scoreboard never stalls in practice, and it keeps the rule
+independent of the latencies.
+
+Every result from ``ust_jang`` is counted against the sweep it belongs to: rotations with
+``jang_rot_apply`` and the largest ``jang_rot_ratio``. The counts of a sweep are latched when its
+last result arrives, which is always before the sweep's last pair issues. After the last step of
+sweep w the sequencer stops when the latched count is zero or w = S, and copies the counts and w
+into ``jseq_sweeps_run``, ``jseq_rotations``, ``jseq_ratio`` and ``jseq_converged``. The Gram
+requests of the last step still go to ``ust_jang``, and their results are discarded. The norm pass
+starts once the lanes are empty and every request has its result. ``jseq_rank_start`` pulses when
+M results have come back on ``jang_sig_valid``. The scale pass starts on ``jdma_vec_start`` with
+``UST_JEV_VEC_CREDITS`` credits and takes ceil(M/32) credits as each rank issues.
+
+Operations from ``ust_jseq`` to ``ust_jrot`` go with each read, or alone for a bubble:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``jseq_op_valid``
+     - 1
+     - one slot of a pair or a bubble this cycle
+   * - ``jseq_op_bubble``
+     - 1
+     - the slot carries no read (the pass's extra Gram slot, below)
+   * - ``jseq_op_side``, ``jseq_op_slice``, ``jseq_op_last``
+     - 1 each
+     - p (0) or q (1), the slice, and the pair's last slice
+   * - ``jseq_op_col``, ``jseq_op_pair``
+     - 6, 5
+     - the column read and the pair index in its pass
+   * - ``jseq_op_mode``
+     - 2
+     - ``UST_JMODE_FIRST``, ``_SWEEP``, ``_NORM`` or ``_SCALE``
+   * - ``jseq_op_cp``, ``jseq_op_cq``, ``jseq_op_s``
+     - 32, 32, 64
+     - the factors of p and q and the complex s, one for the whole pair
+   * - ``jrot_idle``
+     - 1
+     - from ``ust_jrot``: no slot, write or request in flight
+
+Rotation lanes
+^^^^^^^^^^^^^^
+
+Each lane takes element j of p and of q and forms p' = c_p p - conj(s) q and q' = s p + c_q q,
+with c_p = c_q = c during the sweeps. The two complex products are ``ust_cmul`` (seven cycles)
+and the four real products ``ust_fp_mul`` (three cycles, then delayed four). The final sums are
+``ust_fp_add``, so a lane takes 11 cycles and every product and sum is rounded as the arithmetic
+rules say. Elements at or above M are zeroed as they enter the lanes and again at the Gram input.
+The half of p that waits for q is held in a slice register, and the second half of q in a half
+register. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
+scale pass c_p is 1/sigma and s is zero, so p' is the product of each part with 1/sigma rounded
+once, and it goes to ``jrot_vec_data`` in place of the store.
+
+Held columns
+^^^^^^^^^^^^
+
+Pair i of the next step takes one column from pair i-1 and one from pair i+1 of the present
+step (pair 0 from pairs 0 and 1, the last pair from the last two). The column that leaves the
+lanes first waits in the held-column buffer: four slots of one column each (16,384 bits of
+flops), indexed by the next step's pair modulo four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - present pair leaving the lanes
+     - written to the buffer
+     - Gram formed
+   * - 0
+     - p' as next pair 0 (slot 0), q' as next pair 1 (slot 1)
+     - none
+   * - i = 1 to P-2
+     - p' as next pair i+1 (slot (i+1) mod 4)
+     - next pair i-1: slot (i-1) mod 4 with q'
+   * - P-1
+     - p' in slot (P+1) mod 4
+     - next pair P-2: slot (P-2) mod 4 with q'
+   * - bubble after P-1
+     - none
+     - next pair P-1: slot (P-1) mod 4 with slot (P+1) mod 4
+
+At the last pair two Grams are due in the same cycles. The core holds the fourth column and
+issues a bubble of one pair's length after the last pair, in which the Gram path takes both
+operands from the buffer. This costs one pair a step (3% at M = 64). At M' = 2, and in the first
+Gram pass and the norm pass, the Gram path takes p' and q' of the same pair straight from the
+lanes and no bubble is issued.
+
+Gram sums
+^^^^^^^^^
+
+For each group of 16 elements (one lane cycle) the Gram path forms alpha, beta, Re gamma and
+Im gamma as fused dot products of 32 real terms each (``ust_jrot_dot``). The terms are exact
+products of 24-bit mantissas. Each is shifted right to the largest exponent of its group and
+truncated to 48 bits, given its sign, and the group is summed exactly in 58-bit two's
+complement. The two groups of a slice, and then the two slices of a column, are combined by
+``ust_jrot_comb``: the partial with the smaller exponent is shifted right arithmetically and
+added, and a partial that is exactly zero takes no part in the alignment. ``ust_jrot_round``
+then normalizes and rounds the sum once to the wide format, to nearest even, with the flush and
+saturation of the arithmetic rules. A sum S at a group exponent E (the sum of two biased
+exponents) has the value S 2^(E - 300). The truncation costs at most 2^-42 of the largest term
+of a group, which is far below one ulp of alpha and beta and below 2^-40 sqrt(alpha beta) for
+gamma. The testbench models this sum bit for bit. The norm pass uses the same path, alpha from p
+and beta from q, and keeps the largest part magnitude of each column in a running maximum beside
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - Gram input register (operand select, mask)
+     - 1
+   * - partial products, exponent sums
+     - 1
+   * - 48-bit products, largest exponent of the group
+     - 1
+   * - alignment and sign
+     - 1
+   * - sums of four, four and two
+     - 3
+   * - group combine (and slice combine when M > 32)
+     - 2 (4)
+   * - normalize, round
+     - 2
+   * - request register
+     - 1
+
+Dependence chain
+^^^^^^^^^^^^^^^^
+
+Below M = 40 a sweep step is bound by the chain from pair 1 of step t to pair 0 of step t+1,
+which needs the q column of pair 1. Counted from the cycle in which ``ust_jseq`` presents the
+read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 32:
+
+.. list-table::
+   :header-rows: 1
+
+   * - link
+     - cycles
+   * - read latency, to the lane input
+     - 2
+   * - rotation lane, second half
+     - 12
+   * - Gram sums, from the lane output to ``jrot_gram_valid``
+     - 12
+   * - ``ust_jang``, request to result
+     - 44
+   * - table write, issue decision, read register
+     - 2
+   * - total
+     - 72
+
+A step is three cycles longer than the chain, the offset of that read from the start of the
+step, so it takes 75 cycles at 44 cycles of ``ust_jang``. Every cycle of ``ust_jang`` adds one
+cycle a step (248 cycles in eight sweeps at M = 32). Above M = 32 the second slice adds four
+cycles, and from M = 40 the lane work of P + 1 pairs, 4 (P + 1) cycles, is the longer. The
+sequencer also spends one idle cycle between two steps. The unit testbench measured these step
+periods with ``ust_jang`` answering after 44 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - cycles a step
+     - lane utilization over the sweeps
+   * - 8, 16, 32
+     - 75
+     - 
+   * - 48
+     - 101
+     - 
+   * - 64
+     - 133
+     - 96%
+
+Eight sweeps at M = 32 take 18,600 cycles of steps, and the whole core run with its first Gram
+pass, norm pass and a 32-column scale pass fits in the figure logged by the testbench.

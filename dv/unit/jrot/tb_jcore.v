@@ -34,6 +34,7 @@ module tb_jcore (
     jrot_vec_data,
     jrot_mem_we,
     jrot_mem_addr,
+    jrot_mem_data,
     jseq_mem_re,
     jseq_mem_addr,
     jseq_op_valid,
@@ -90,6 +91,7 @@ module tb_jcore (
   output [UST_JEV_SLICE_W-1:0] jrot_vec_data;
   output jrot_mem_we;
   output [UST_JEV_MADDR_W-1:0] jrot_mem_addr;
+  output [UST_JEV_SLICE_W-1:0] jrot_mem_data;
   output jseq_mem_re;
   output [UST_JEV_MADDR_W-1:0] jseq_mem_addr;
   output jseq_op_valid;
@@ -110,7 +112,6 @@ module tb_jcore (
   wire [UST_WIDE_W-1:0] jseq_op_cq;
   wire [UST_CWIDE_W-1:0] jseq_op_s;
   wire [UST_JEV_SLICE_W-1:0] jmem_rd_data;
-  wire [UST_JEV_SLICE_W-1:0] jrot_mem_data;
   wire jrot_idle;
 
   ust_jmem u_jmem (

@@ -19,6 +19,8 @@ MODE_SCALE = 3
 CREDITS = 4
 TAU_DEFAULT = 2.0**-16
 SIG_LAT = 12
+# ust_jang answers every request after this many cycles
+JANG_LAT = 34
 
 
 def pack_slice(re, im, elements):
@@ -106,7 +108,7 @@ class Bench:
         dut.jdma_mem_we.value = 0
 
     async def run_job(self, m, sweeps, tau, columns, garbage=False, order=None, inv=None, bout=None,
-                      watchdog=None, expect_pairs=True):
+                      watchdog=None, expect_pairs=True, check_eig=False):
         """Run one job through the core with the testbench standing in for ust_jang and ust_jout."""
         dut = self.dut
         mp = m + (m % 2)
@@ -190,6 +192,11 @@ class Bench:
             if int(dut.jrot_mem_we.value):
                 addr = int(dut.jrot_mem_addr.value)
                 assert addr in writes_pending, f"write of slice {addr} that no sweep read"
+                first_masked = m - SLICE * (addr % 2)
+                if first_masked < SLICE:
+                    data = int(dut.jrot_mem_data.value)
+                    assert data >> (64 * max(first_masked, 0)) == 0, \
+                        f"write of slice {addr} has elements at or above M"
                 writes_pending.discard(addr)
 
             # Gram requests, checked against the model and answered like the rotation unit
@@ -302,6 +309,22 @@ class Bench:
                 assert got_re == want_re and got_im == want_im, \
                     f"scale pass: rank {r} column {col} slice {k} differs from the model"
         assert not expected, f"{len(expected)} Gram requests never came"
+
+        # a converged job's column norms are the eigenvalues of the loaded matrix
+        if check_eig and record[3]:
+            a = np.array([np.asarray(re, dtype=np.float64) + 1j * np.asarray(im, dtype=np.float64)
+                          for re, im in columns]).T
+            lam = np.sort(np.abs(np.linalg.eigvalsh((a + a.conj().T) / 2)))[::-1]
+            norms = []
+            for r in range(bout):
+                parts = []
+                for k in range(slices):
+                    got_re, got_im = unpack_slice(vec_seen[r * slices + k])
+                    parts += [jm.float_of(v) for v in got_re + got_im]
+                norms.append(np.sqrt(np.sum(np.square(parts))))
+            norms = np.sort(np.array(norms))[::-1]
+            worst = np.max(np.abs(norms - lam[:bout]))
+            assert worst <= 2.0**-14 * lam[0], f"M = {m}: column norms {worst:.3g} from the eigenvalues"
         assert not writes_pending, "writes still in flight at the end"
 
         if pass_pairs:
@@ -350,5 +373,89 @@ async def test_small_sizes(dut):
     bench = await start(dut)
     rng = np.random.default_rng(11)
     for m in (2, 3, 4, 5, 6, 7, 8, 9):
-        result = await bench.run_job(m, 6, TAU_DEFAULT, covariance(m, rng))
+        result = await bench.run_job(m, 8, TAU_DEFAULT, covariance(m, rng), check_eig=True)
+        assert result["record"][3], f"M = {m} did not converge in 8 sweeps"
         bench.log.info("M = %d: %s", m, result)
+
+
+@cocotb.test()
+async def test_order_every_size(dut):
+    """One sweep at every even M' from 2 to 64 at tau = 0: the pair order, and every pair met once."""
+    bench = await start(dut)
+    rng = np.random.default_rng(12)
+    for m in range(2, 65, 2):
+        result = await bench.run_job(m, 1, 0.0, covariance(m, rng))
+        assert result["record"][0] == 1
+        bench.log.info("M = %d: %d cycles, step period %.1f", m, result["cycles"], result["period"])
+
+
+@cocotb.test()
+async def test_masking(dut):
+    """Nonzero data past M in every slice and column: lanes and Gram sums mask it, the pad pair stays."""
+    bench = await start(dut)
+    rng = np.random.default_rng(13)
+    for m in (13, 37, 50):
+        result = await bench.run_job(m, 2, TAU_DEFAULT, covariance(m, rng), garbage=True)
+        bench.log.info("M = %d with data past M: %s", m, result)
+
+
+@cocotb.test()
+async def test_latency_and_credits(dut):
+    """Rotation results with a varying latency, slow credits, a rank-deficient matrix, and scaling."""
+    bench = await start(dut, jang_lat=40, jang_jitter=30, credit_delay=(1, 20), seed=5)
+    rng = np.random.default_rng(14)
+    for m, rank in ((10, 10), (12, 3), (40, 40), (33, 5)):
+        inv_rng = random.Random(m)
+        order = list(range(m))
+        inv_rng.shuffle(order)
+        bout = inv_rng.randint(1, m)
+        inv = [jm.wide_of(inv_rng.uniform(0.25, 8.0)) for _ in range(m)]
+        inv[0] = 0
+        result = await bench.run_job(m, 3, TAU_DEFAULT, covariance(m, rng, rank=rank), order=order,
+                                     inv=inv, bout=bout)
+        bench.log.info("M = %d rank %d: %s", m, rank, result)
+
+
+@cocotb.test()
+async def test_reset_mid_job(dut):
+    """A reset in the middle of the sweeps, then a smaller job from the same store."""
+    bench = await start(dut)
+    rng = np.random.default_rng(15)
+    await bench.load(covariance(40, rng), 40, False)
+    dut.jctl_job_m.value = 40
+    dut.jctl_job_sweeps.value = 4
+    dut.jctl_run_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.jctl_run_start.value = 0
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    result = await bench.run_job(9, 4, TAU_DEFAULT, covariance(9, rng))
+    bench.log.info("M = 9 after a reset: %s", result)
+
+
+@cocotb.test()
+async def test_step_period(dut):
+    """Step period at M = 8, 16, 32, 48 and 64, lane utilization at M = 64, and the M = 32 sweeps."""
+    bench = await start(dut, jang_lat=JANG_LAT)
+    rng = np.random.default_rng(16)
+    periods = {}
+    for m in (8, 16, 32, 48, 64):
+        sweeps = 2 if m == 64 else 1
+        result = await bench.run_job(m, sweeps, 0.0, covariance(m, rng))
+        periods[m] = result
+        bench.log.info("step period at M = %d: mean %.1f, largest %d cycles, lane utilization %.3f",
+                       m, result["period"], result["period_max"], result["utilization"])
+    assert periods[64]["utilization"] >= 0.90, "lane utilization at M = 64 below 90%"
+    result = await bench.run_job(32, 8, 0.0, covariance(32, rng))
+    bench.log.info("M = 32, 8 sweeps at tau = 0: %d cycles from run start to the last eigenvector slice, "
+                   "%d of them in the sweeps", result["cycles"], result["sweep_cycles"])
+    assert result["cycles"] <= 24000, "the core alone misses the M = 32 job target"
+    slow = Bench(dut, jang_lat=JANG_LAT + 10)
+    result = await slow.run_job(32, 1, 0.0, covariance(32, rng))
+    slow.log.info("step period at M = 32 with the rotation unit 10 cycles slower: %.1f", result["period"])

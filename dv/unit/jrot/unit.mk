@@ -3,7 +3,13 @@ JROT_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/
   -F $(ROOT)/dv/checkers/jmem/jmem.f -F $(ROOT)/dv/checkers/jseq/jseq.f -F $(ROOT)/dv/checkers/jrot/jrot.f \
   $(ROOT)/dv/unit/jrot/tb_jcore.v
 
-UNIT_TESTS += test-jrot
-.PHONY: test-jrot
+# the sweep of every size takes about six minutes, so it runs as a target of its own
+UNIT_TESTS += test-jrot test-jrot-order
+.PHONY: test-jrot test-jrot-order
+test-jrot: export COCOTB_TEST_FILTER = ^(?!.*test_order_every_size)
 test-jrot:
 	$(call sim_cocotb,$(ROOT)/build/jrot,tb_jcore,+incdir+$(ROOT)/rtl/include $(JROT_SOURCES),test_jrot,$(ROOT)/dv/unit/jrot)
+
+test-jrot-order: export COCOTB_TEST_FILTER = .*test_order_every_size
+test-jrot-order:
+	$(call sim_cocotb,$(ROOT)/build/jrot-order,tb_jcore,+incdir+$(ROOT)/rtl/include $(JROT_SOURCES),test_jrot,$(ROOT)/dv/unit/jrot)

@@ -425,19 +425,53 @@ module ust_jrot (
       .gram_busy(gram_busy)
   );
 
-  // largest part of each column of the norm pass
-  function [PART_MAG_W-1:0] half_max;
-    input [HALF_W-1:0] data;
-    integer part;
+  // largest part of each column of the norm pass: a tree of compares over two stages, then a
+  // running maximum over the halves of the column
+  localparam PARTS = 2 * LANES;
+  localparam PARTS_MID = PARTS / 8;
+
+  function [PART_MAG_W-1:0] max_two;
+    input [PART_MAG_W-1:0] a;
+    input [PART_MAG_W-1:0] b;
     begin
-      half_max = {PART_MAG_W{1'b0}};
-      for (part = 0; part < 2 * LANES; part = part + 1) begin
-        if (data[part*UST_WIDE_W+:PART_MAG_W] > half_max) half_max = data[part*UST_WIDE_W+:PART_MAG_W];
+      max_two = (a > b) ? a : b;
+    end
+  endfunction
+
+  function [PART_MAG_W-1:0] max_eight;
+    input [8*PART_MAG_W-1:0] parts;
+    reg [PART_MAG_W-1:0] level1[0:3];
+    integer k;
+    begin
+      for (k = 0; k < 4; k = k + 1) begin
+        level1[k] =
+            max_two(parts[2*k*PART_MAG_W+:PART_MAG_W], parts[(2*k+1)*PART_MAG_W+:PART_MAG_W]);
+      end
+      max_eight = max_two(max_two(level1[0], level1[1]), max_two(level1[2], level1[3]));
+    end
+  endfunction
+
+  function [PARTS_MID*PART_MAG_W-1:0] max_mid;
+    input [HALF_W-1:0] data;
+    reg [8*PART_MAG_W-1:0] group;
+    integer k;
+    integer j;
+    begin
+      for (k = 0; k < PARTS_MID; k = k + 1) begin
+        for (j = 0; j < 8; j = j + 1) begin
+          group[j*PART_MAG_W+:PART_MAG_W] = data[(8*k+j)*UST_WIDE_W+:PART_MAG_W];
+        end
+        max_mid[k*PART_MAG_W+:PART_MAG_W] = max_eight(group);
       end
     end
   endfunction
 
   wire g_norm = (g_tag[TAG_W-1-:2] == UST_JMODE_NORM);
+  reg mid_valid;
+  reg mid_first;
+  reg mid_last;
+  reg [PARTS_MID*PART_MAG_W-1:0] mid_x;
+  reg [PARTS_MID*PART_MAG_W-1:0] mid_y;
   reg mx_valid;
   reg mx_first;
   reg mx_last;
@@ -455,11 +489,13 @@ module ust_jrot (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mid_valid <= 1'b0;
       mx_valid  <= 1'b0;
       mx_wr_ptr <= {(MAX_PTR_W + 1) {1'b0}};
       mx_rd_ptr <= {(MAX_PTR_W + 1) {1'b0}};
     end else begin
-      mx_valid <= g_valid && g_norm;
+      mid_valid <= g_valid && g_norm;
+      mx_valid  <= mid_valid;
       if (mx_valid && mx_last) begin
         mx_wr_ptr <= mx_wr_ptr + 1'b1;
       end
@@ -471,10 +507,28 @@ module ust_jrot (
 
   always @(posedge clk) begin
     if (g_valid && g_norm) begin
-      mx_first  <= !g_half && !g_slice;
-      mx_last   <= g_last;
-      mx_half_x <= half_max(g_x);
-      mx_half_y <= half_max(g_y);
+      mid_first <= !g_half && !g_slice;
+      mid_last  <= g_last;
+      mid_x     <= max_mid(g_x);
+      mid_y     <= max_mid(g_y);
+    end
+    if (mid_valid) begin
+      mx_first <= mid_first;
+      mx_last <= mid_last;
+      mx_half_x <= max_two(
+          max_two(
+              mid_x[0+:PART_MAG_W], mid_x[PART_MAG_W+:PART_MAG_W]
+          ),
+          max_two(
+              mid_x[2*PART_MAG_W+:PART_MAG_W], mid_x[3*PART_MAG_W+:PART_MAG_W])
+      );
+      mx_half_y <= max_two(
+          max_two(
+              mid_y[0+:PART_MAG_W], mid_y[PART_MAG_W+:PART_MAG_W]
+          ),
+          max_two(
+              mid_y[2*PART_MAG_W+:PART_MAG_W], mid_y[3*PART_MAG_W+:PART_MAG_W])
+      );
     end
     if (mx_valid) begin
       mx_acc_x <= mx_next_x;
@@ -530,6 +584,6 @@ module ust_jrot (
   end
 
   assign jrot_idle = !(|{arr_valid_pipe, hi_valid, lane_valid_pipe, wb_q_pending, jrot_mem_we, g_valid,
-      gram_busy, mx_valid, norm_y_pending, jrot_gram_valid, jrot_norm_valid, jrot_vec_valid});
+      gram_busy, mid_valid, mx_valid, norm_y_pending, jrot_gram_valid, jrot_norm_valid, jrot_vec_valid});
 
 endmodule

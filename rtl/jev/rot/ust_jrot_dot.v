@@ -13,17 +13,13 @@ module ust_jrot_dot (
   `include "ust_jcore.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  parameter TERMS = 32;
-
+  localparam TERMS = 2 * UST_JEV_LANES;
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
   localparam HALF_W = MANT_W / 2;
   localparam PART_W = 2 * HALF_W;
   localparam PROD_W = UST_JDOT_MANT_W;
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
-  localparam GROUP = 4;
-  localparam SUMS1 = TERMS / GROUP;
-  localparam SUMS2 = SUMS1 / GROUP;
   localparam [EXP_W-1:0] FAR_SHIFT = PROD_W;
 
   input clk;
@@ -54,11 +50,11 @@ module ust_jrot_dot (
       wire [MANT_W-1:0] term_b_mant = {1'b1, term_b[UST_WIDE_FRAC_W-1:0]};
 
       always @(posedge clk) begin
-        dot_hh_s1[term] <= term_a_mant[MANT_W-1:HALF_W] * term_b_mant[MANT_W-1:HALF_W];
-        dot_hl_s1[term] <= term_a_mant[MANT_W-1:HALF_W] * term_b_mant[HALF_W-1:0];
-        dot_lh_s1[term] <= term_a_mant[HALF_W-1:0] * term_b_mant[MANT_W-1:HALF_W];
-        dot_ll_s1[term] <= term_a_mant[HALF_W-1:0] * term_b_mant[HALF_W-1:0];
-        dot_exp_s1[term] <= term_zero ? {EXP_W{1'b0}} : {1'b0, term_a_exp} + {1'b0, term_b_exp};
+        dot_hh_s1[term]   <= term_a_mant[MANT_W-1:HALF_W] * term_b_mant[MANT_W-1:HALF_W];
+        dot_hl_s1[term]   <= term_a_mant[MANT_W-1:HALF_W] * term_b_mant[HALF_W-1:0];
+        dot_lh_s1[term]   <= term_a_mant[HALF_W-1:0] * term_b_mant[MANT_W-1:HALF_W];
+        dot_ll_s1[term]   <= term_a_mant[HALF_W-1:0] * term_b_mant[HALF_W-1:0];
+        dot_exp_s1[term]  <= term_zero ? {EXP_W{1'b0}} : {1'b0, term_a_exp} + {1'b0, term_b_exp};
         dot_zero_s1[term] <= term_zero;
         dot_sign_s1[term] <= term_a[UST_WIDE_W-1] ^ term_b[UST_WIDE_W-1] ^ dot_neg[term];
       end
@@ -70,15 +66,21 @@ module ust_jrot_dot (
   reg [EXP_W-1:0] dot_exp_s2[0:TERMS-1];
   reg [TERMS-1:0] dot_sign_s2;
   reg [EXP_W-1:0] dot_max_s2;
-  reg [EXP_W-1:0] dot_max;
-  integer index;
 
-  always @(*) begin
-    dot_max = {EXP_W{1'b0}};
-    for (index = 0; index < TERMS; index = index + 1) begin
-      if (dot_exp_s1[index] > dot_max) dot_max = dot_exp_s1[index];
+  // largest exponent as a tree of compares, leaf TERMS-1+t holding term t
+  wire [EXP_W-1:0] max_node[0:2*TERMS-2];
+
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_max_leaf
+      assign max_node[TERMS-1+term] = dot_exp_s1[term];
     end
-  end
+    for (term = 0; term < TERMS - 1; term = term + 1) begin : g_max_node
+      assign max_node[term] = (max_node[2*term+1] > max_node[2*term+2]) ? max_node[2*term+1] :
+          max_node[2*term+2];
+    end
+  endgenerate
+
+  wire [EXP_W-1:0] dot_max = max_node[0];
 
   generate
     for (term = 0; term < TERMS; term = term + 1) begin : g_prod
@@ -98,8 +100,10 @@ module ust_jrot_dot (
     dot_max_s2  <= dot_max;
   end
 
-  // stage 3: align to the largest product, truncating, and apply the sign
-  reg signed [SUM_W-1:0] dot_term_s3[0:TERMS-1];
+  // stage 3: align to the largest product, truncating, and take the ones' complement of a
+  // negative term; the ones that complete the negations are counted beside the terms
+  reg [SUM_W-1:0] dot_term_s3 [0:TERMS-1];
+  reg [SUM_W-1:0] dot_ones_s3;
   reg [EXP_W-1:0] dot_max_s3;
 
   generate
@@ -107,48 +111,122 @@ module ust_jrot_dot (
       wire [EXP_W-1:0] align_shift = dot_max_s2 - dot_exp_s2[term];
       wire align_far = (align_shift >= FAR_SHIFT);
       wire [PROD_W-1:0] align_mag = align_far ? {PROD_W{1'b0}} : dot_mant_s2[term] >> align_shift;
-      wire signed [SUM_W-1:0] align_term = $signed({{(SUM_W - PROD_W) {1'b0}}, align_mag});
+      wire [SUM_W-1:0] align_term = {{(SUM_W - PROD_W) {1'b0}}, align_mag};
 
       always @(posedge clk) begin
-        dot_term_s3[term] <= dot_sign_s2[term] ? -align_term : align_term;
+        dot_term_s3[term] <= align_term ^ {SUM_W{dot_sign_s2[term]}};
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    dot_max_s3 <= dot_max_s2;
-  end
-
-  // stages 4 to 6: sums of four, four, then two
-  reg signed [SUM_W-1:0] dot_sum_s4[0:SUMS1-1];
-  reg signed [SUM_W-1:0] dot_sum_s5[0:SUMS2-1];
-  reg signed [SUM_W-1:0] dot_sum_s6;
-  reg [EXP_W-1:0] dot_max_s4;
-  reg [EXP_W-1:0] dot_max_s5;
-  reg [EXP_W-1:0] dot_max_s6;
-  integer group;
-  reg signed [SUM_W-1:0] dot_last;
-
-  always @(posedge clk) begin
-    for (group = 0; group < SUMS1; group = group + 1) begin
-      dot_sum_s4[group] <= dot_term_s3[GROUP*group] + dot_term_s3[GROUP*group+1] +
-          dot_term_s3[GROUP*group+2] + dot_term_s3[GROUP*group+3];
-    end
-    for (group = 0; group < SUMS2; group = group + 1) begin
-      dot_sum_s5[group] <= dot_sum_s4[GROUP*group] + dot_sum_s4[GROUP*group+1] +
-          dot_sum_s4[GROUP*group+2] + dot_sum_s4[GROUP*group+3];
-    end
-    dot_sum_s6 <= dot_last;
-    dot_max_s4 <= dot_max_s3;
-    dot_max_s5 <= dot_max_s4;
-    dot_max_s6 <= dot_max_s5;
-  end
+  reg [SUM_W-1:0] dot_negatives;
+  integer index;
 
   always @(*) begin
-    dot_last = {SUM_W{1'b0}};
-    for (group = 0; group < SUMS2; group = group + 1) begin
-      dot_last = dot_last + dot_sum_s5[group];
+    dot_negatives = {SUM_W{1'b0}};
+    for (index = 0; index < TERMS; index = index + 1) begin
+      dot_negatives = dot_negatives + {{(SUM_W - 1) {1'b0}}, dot_sign_s2[index]};
     end
+  end
+
+  always @(posedge clk) begin
+    dot_ones_s3 <= dot_negatives;
+    dot_max_s3  <= dot_max_s2;
+  end
+
+  // stage 4: carry-save tree of the terms and the ones, down to two operands
+  function integer level_count;
+    input integer level;
+    integer count;
+    integer step;
+    begin
+      count = TERMS + 1;
+      for (step = 0; step < level; step = step + 1) begin
+        count = 2 * (count / 3) + count % 3;
+      end
+      level_count = count;
+    end
+  endfunction
+
+  localparam LEVELS = 8;
+  localparam OPERANDS = TERMS + 1;
+
+  wire [SUM_W-1:0] tree[0:LEVELS][0:OPERANDS-1]  /* verilator split_var */;
+
+  genvar level;
+  genvar operand;
+  generate
+    for (operand = 0; operand < OPERANDS; operand = operand + 1) begin : g_leaf
+      if (operand < TERMS) begin : g_term
+        assign tree[0][operand] = dot_term_s3[operand];
+      end else begin : g_ones
+        assign tree[0][operand] = dot_ones_s3;
+      end
+    end
+
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+      localparam COUNT = level_count(level);
+      localparam GROUPS = COUNT / 3;
+      localparam REST = COUNT - 3 * GROUPS;
+      localparam NEXT = 2 * GROUPS + REST;
+      for (operand = 0; operand < GROUPS; operand = operand + 1) begin : g_save
+        wire [SUM_W-1:0] save_a = tree[level][3*operand];
+        wire [SUM_W-1:0] save_b = tree[level][3*operand+1];
+        wire [SUM_W-1:0] save_c = tree[level][3*operand+2];
+        assign tree[level+1][2*operand] = save_a ^ save_b ^ save_c;
+        assign tree[level+1][2*operand+1] = {
+          (save_a[SUM_W-2:0] & save_b[SUM_W-2:0]) | (save_a[SUM_W-2:0] & save_c[SUM_W-2:0]) |
+              (save_b[SUM_W-2:0] & save_c[SUM_W-2:0]),
+          1'b0
+        };
+      end
+      for (operand = 0; operand < REST; operand = operand + 1) begin : g_pass
+        assign tree[level+1][2*GROUPS+operand] = tree[level][3*GROUPS+operand];
+      end
+      for (operand = NEXT; operand < OPERANDS; operand = operand + 1) begin : g_unused
+        assign tree[level+1][operand] = {SUM_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  reg [SUM_W-1:0] dot_save_s4;
+  reg [SUM_W-1:0] dot_carry_s4;
+  reg [EXP_W-1:0] dot_max_s4;
+
+  always @(posedge clk) begin
+    dot_save_s4  <= tree[LEVELS][0];
+    dot_carry_s4 <= tree[LEVELS][1];
+    dot_max_s4   <= dot_max_s3;
+  end
+
+  // stages 5 and 6: the final add, low half then high half
+  localparam LOW_W = SUM_W / 2;
+  localparam HIGH_W = SUM_W - LOW_W;
+
+  wire [LOW_W:0] dot_low = {1'b0, dot_save_s4[LOW_W-1:0]} + {1'b0, dot_carry_s4[LOW_W-1:0]};
+
+  reg [LOW_W-1:0] dot_low_s5;
+  reg dot_low_carry_s5;
+  reg [HIGH_W-1:0] dot_save_high_s5;
+  reg [HIGH_W-1:0] dot_carry_high_s5;
+  reg [EXP_W-1:0] dot_max_s5;
+
+  always @(posedge clk) begin
+    dot_low_s5 <= dot_low[LOW_W-1:0];
+    dot_low_carry_s5 <= dot_low[LOW_W];
+    dot_save_high_s5 <= dot_save_s4[SUM_W-1:LOW_W];
+    dot_carry_high_s5 <= dot_carry_s4[SUM_W-1:LOW_W];
+    dot_max_s5 <= dot_max_s4;
+  end
+
+  reg signed [SUM_W-1:0] dot_sum_s6;
+  reg [EXP_W-1:0] dot_max_s6;
+
+  always @(posedge clk) begin
+    dot_sum_s6 <= {
+      dot_save_high_s5 + dot_carry_high_s5 + {{(HIGH_W - 1) {1'b0}}, dot_low_carry_s5}, dot_low_s5
+    };
+    dot_max_s6 <= dot_max_s5;
   end
 
   assign dot_exp = dot_max_s6;

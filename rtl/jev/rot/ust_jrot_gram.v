@@ -30,7 +30,7 @@ module ust_jrot_gram (
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
   localparam DOT_LAT = 6;
-  localparam COMB_LAT = 2;
+  localparam COMB_LAT = 3;
   localparam QUANTS = 4;
   localparam Q_ALPHA = 0;
   localparam Q_BETA = 1;
@@ -77,9 +77,7 @@ module ust_jrot_gram (
   wire [EXP_W-1:0] dot_exp[0:QUANTS-1];
   wire signed [SUM_W-1:0] dot_sum[0:QUANTS-1];
 
-  ust_jrot_dot #(
-      .TERMS(TERMS)
-  ) u_dot_alpha (
+  ust_jrot_dot u_dot_alpha (
       .clk(clk),
       .dot_a(gram_x_parts),
       .dot_b(gram_x_parts),
@@ -88,9 +86,7 @@ module ust_jrot_gram (
       .dot_sum(dot_sum[Q_ALPHA])
   );
 
-  ust_jrot_dot #(
-      .TERMS(TERMS)
-  ) u_dot_beta (
+  ust_jrot_dot u_dot_beta (
       .clk(clk),
       .dot_a(gram_y_parts),
       .dot_b(gram_y_parts),
@@ -99,9 +95,7 @@ module ust_jrot_gram (
       .dot_sum(dot_sum[Q_BETA])
   );
 
-  ust_jrot_dot #(
-      .TERMS(TERMS)
-  ) u_dot_real (
+  ust_jrot_dot u_dot_real (
       .clk(clk),
       .dot_a(gram_x_parts),
       .dot_b(gram_y_parts),
@@ -111,9 +105,7 @@ module ust_jrot_gram (
   );
 
   // xr yi - xi yr
-  ust_jrot_dot #(
-      .TERMS(TERMS)
-  ) u_dot_imag (
+  ust_jrot_dot u_dot_imag (
       .clk(clk),
       .dot_a(gram_x_parts),
       .dot_b(gram_y_swap),
@@ -139,9 +131,9 @@ module ust_jrot_gram (
   end
 
   always @(posedge clk) begin
-    dot_half_pipe  <= {dot_half_pipe[DOT_LAT-2:0], gram_in_half};
-    dot_slice_pipe <= {dot_slice_pipe[DOT_LAT-2:0], gram_in_slice};
-    dot_last_pipe  <= {dot_last_pipe[DOT_LAT-2:0], gram_in_last};
+    dot_half_pipe   <= {dot_half_pipe[DOT_LAT-2:0], gram_in_half};
+    dot_slice_pipe  <= {dot_slice_pipe[DOT_LAT-2:0], gram_in_slice};
+    dot_last_pipe   <= {dot_last_pipe[DOT_LAT-2:0], gram_in_last};
     dot_tag_pipe[0] <= gram_in_tag;
     for (stage = 1; stage < DOT_LAT; stage = stage + 1) begin
       dot_tag_pipe[stage] <= dot_tag_pipe[stage-1];
@@ -220,7 +212,9 @@ module ust_jrot_gram (
       column_valid_pipe <= {COMB_LAT{1'b0}};
     end else begin
       slice_valid_pipe <= {slice_valid_pipe[COMB_LAT-2:0], dot_valid & dot_half};
-      column_valid_pipe <= {column_valid_pipe[COMB_LAT-2:0], slice_valid && slice_last && gram_in_two};
+      column_valid_pipe <= {
+        column_valid_pipe[COMB_LAT-2:0], slice_valid && slice_last && gram_in_two
+      };
     end
   end
 
@@ -262,7 +256,7 @@ module ust_jrot_gram (
     end
   endgenerate
 
-  localparam ROUND_LAT = 2;
+  localparam ROUND_LAT = 3;
   reg [ROUND_LAT-1:0] round_valid_pipe;
   reg [TAG_W-1:0] round_tag_pipe[0:ROUND_LAT-1];
 
