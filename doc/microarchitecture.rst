@@ -1363,6 +1363,9 @@ gamma. The testbench models this sum bit for bit. The norm pass uses the same pa
 and beta from q, and keeps the largest part magnitude of each column in a running maximum beside
 it.
 
+Adds of 58 bits are split over two stages (low half, then high half with the carry), because a
+carry chain of that length does not fit in one cycle of this library at the slow corner.
+
 .. list-table::
    :header-rows: 1
 
@@ -1374,14 +1377,16 @@ it.
      - 1
    * - 48-bit products, largest exponent of the group
      - 1
-   * - alignment and sign
+   * - alignment, ones' complement of negative terms, count of negative terms
      - 1
-   * - sums of four, four and two
-     - 3
-   * - group combine (and slice combine when M > 32)
-     - 2 (4)
-   * - normalize, round
+   * - carry-save tree of the 32 terms and the count, to two operands
+     - 1
+   * - final add, low and high halves
      - 2
+   * - group combine: order, shift and low add, high add (again for the slices when M > 32)
+     - 3 (6)
+   * - magnitude, normalize, round
+     - 3
    * - request register
      - 1
 
@@ -1402,20 +1407,21 @@ read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 3
    * - rotation lane, second half
      - 12
    * - Gram sums, from the lane output to ``jrot_gram_valid``
-     - 12
+     - 14
    * - ``ust_jang``, request to result
-     - 44
+     - 34
    * - table write, issue decision, read register
      - 2
    * - total
-     - 72
+     - 64
 
 A step is three cycles longer than the chain, the offset of that read from the start of the
-step, so it takes 75 cycles at 44 cycles of ``ust_jang``. Every cycle of ``ust_jang`` adds one
-cycle a step (248 cycles in eight sweeps at M = 32). Above M = 32 the second slice adds four
-cycles, and from M = 40 the lane work of P + 1 pairs, 4 (P + 1) cycles, is the longer. The
-sequencer also spends one idle cycle between two steps. The unit testbench measured these step
-periods with ``ust_jang`` answering after 44 cycles:
+step, so it takes 67 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
+adds one cycle a step, 248 cycles in eight sweeps at M = 32. Above M = 32 the second slice adds
+two cycles of lane input and three of slice combine, and from M = 40 the lane work of P + 1
+pairs, 4 (P + 1) cycles, is the longer. The sequencer spends one further cycle between two steps
+of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these step periods
+with its stand-in for ``ust_jang`` answering after 34 cycles:
 
 .. list-table::
    :header-rows: 1
@@ -1424,14 +1430,16 @@ periods with ``ust_jang`` answering after 44 cycles:
      - cycles a step
      - lane utilization over the sweeps
    * - 8, 16, 32
-     - 75
+     - 67
      - 
    * - 48
      - 101
-     - 
+     - 95.1%
    * - 64
      - 133
-     - 96%
+     - 96.3%
 
-Eight sweeps at M = 32 take 18,600 cycles of steps, and the whole core run with its first Gram
-pass, norm pass and a 32-column scale pass fits in the figure logged by the testbench.
+With the stand-in 10 cycles slower the step at M = 32 takes 77 cycles. Eight sweeps at M = 32
+and tau = 0 take 16,581 cycles of steps, and the core run from ``jctl_run_start`` to the last
+eigenvector slice of a 32-column scale pass takes 16,984 cycles. The load, the ranking and the
+stores of a whole job are not part of that figure.

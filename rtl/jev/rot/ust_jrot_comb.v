@@ -16,6 +16,8 @@ module ust_jrot_comb (
 
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
+  localparam SHIFT_W = 6;
+  localparam [SHIFT_W-1:0] SHIFT_MAX = {SHIFT_W{1'b1}};
 
   input clk;
   input [EXP_W-1:0] comb_a_exp;
@@ -31,15 +33,19 @@ module ust_jrot_comb (
   wire [EXP_W-1:0] comb_b_eff = (comb_b_sum == {SUM_W{1'b0}}) ? {EXP_W{1'b0}} : comb_b_exp;
   wire comb_a_big = (comb_a_eff >= comb_b_eff);
 
+  // a shift past the sum's width leaves only sign bits, so the amount saturates at six bits
+  wire [EXP_W-1:0] comb_diff = comb_a_big ? comb_a_eff - comb_b_eff : comb_b_eff - comb_a_eff;
+  wire comb_far = (comb_diff > {{(EXP_W - SHIFT_W) {1'b0}}, SHIFT_MAX});
+
   // stage 1: order by exponent
   reg [EXP_W-1:0] comb_exp_s1;
-  reg [EXP_W-1:0] comb_shift_s1;
+  reg [SHIFT_W-1:0] comb_shift_s1;
   reg signed [SUM_W-1:0] comb_big_s1;
   reg signed [SUM_W-1:0] comb_small_s1;
 
   always @(posedge clk) begin
     comb_exp_s1   <= comb_a_big ? comb_a_eff : comb_b_eff;
-    comb_shift_s1 <= comb_a_big ? comb_a_eff - comb_b_eff : comb_b_eff - comb_a_eff;
+    comb_shift_s1 <= comb_far ? SHIFT_MAX : comb_diff[SHIFT_W-1:0];
     comb_big_s1   <= comb_a_big ? comb_a_sum : comb_b_sum;
     comb_small_s1 <= comb_a_big ? comb_b_sum : comb_a_sum;
   end

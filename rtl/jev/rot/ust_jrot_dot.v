@@ -14,9 +14,7 @@ module ust_jrot_dot (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TERMS = 2 * UST_JEV_LANES;
-  localparam MANT_W = UST_WIDE_FRAC_W + 1;
-  localparam HALF_W = MANT_W / 2;
-  localparam PART_W = 2 * HALF_W;
+  localparam QUADS = TERMS / 4;
   localparam PROD_W = UST_JDOT_MANT_W;
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
@@ -30,13 +28,12 @@ module ust_jrot_dot (
   output signed [SUM_W-1:0] dot_sum;
 
   // stage 1: partial products and exponent sums
-  reg [PART_W-1:0] dot_hh_s1[0:TERMS-1];
-  reg [PART_W-1:0] dot_hl_s1[0:TERMS-1];
-  reg [PART_W-1:0] dot_lh_s1[0:TERMS-1];
-  reg [PART_W-1:0] dot_ll_s1[0:TERMS-1];
   reg [EXP_W-1:0] dot_exp_s1[0:TERMS-1];
+  reg [EXP_W-1:0] dot_quad_s1[0:QUADS-1];
+  wire [EXP_W-1:0] dot_exp_sum[0:TERMS-1];
   reg [TERMS-1:0] dot_zero_s1;
   reg [TERMS-1:0] dot_sign_s1;
+  wire [PROD_W-1:0] dot_prod[0:TERMS-1];
 
   genvar term;
   generate
@@ -46,35 +43,62 @@ module ust_jrot_dot (
       wire [UST_EXP_W-1:0] term_a_exp = term_a[UST_WIDE_W-2:UST_WIDE_FRAC_W];
       wire [UST_EXP_W-1:0] term_b_exp = term_b[UST_WIDE_W-2:UST_WIDE_FRAC_W];
       wire term_zero = (term_a_exp == {UST_EXP_W{1'b0}}) || (term_b_exp == {UST_EXP_W{1'b0}});
-      wire [MANT_W-1:0] term_a_mant = {1'b1, term_a[UST_WIDE_FRAC_W-1:0]};
-      wire [MANT_W-1:0] term_b_mant = {1'b1, term_b[UST_WIDE_FRAC_W-1:0]};
+
+      ust_jrot_prod u_prod (
+          .clk(clk),
+          .prod_a({1'b1, term_a[UST_WIDE_FRAC_W-1:0]}),
+          .prod_b({1'b1, term_b[UST_WIDE_FRAC_W-1:0]}),
+          .prod_y(dot_prod[term])
+      );
+
+      assign dot_exp_sum[term] = term_zero ? {EXP_W{1'b0}} : {1'b0, term_a_exp} + {1'b0, term_b_exp};
 
       always @(posedge clk) begin
-        dot_hh_s1[term]   <= term_a_mant[MANT_W-1:HALF_W] * term_b_mant[MANT_W-1:HALF_W];
-        dot_hl_s1[term]   <= term_a_mant[MANT_W-1:HALF_W] * term_b_mant[HALF_W-1:0];
-        dot_lh_s1[term]   <= term_a_mant[HALF_W-1:0] * term_b_mant[MANT_W-1:HALF_W];
-        dot_ll_s1[term]   <= term_a_mant[HALF_W-1:0] * term_b_mant[HALF_W-1:0];
-        dot_exp_s1[term]  <= term_zero ? {EXP_W{1'b0}} : {1'b0, term_a_exp} + {1'b0, term_b_exp};
+        dot_exp_s1[term]  <= dot_exp_sum[term];
         dot_zero_s1[term] <= term_zero;
         dot_sign_s1[term] <= term_a[UST_WIDE_W-1] ^ term_b[UST_WIDE_W-1] ^ dot_neg[term];
       end
     end
   endgenerate
 
-  // stage 2: exact products and the largest exponent
-  reg [PROD_W-1:0] dot_mant_s2[0:TERMS-1];
-  reg [EXP_W-1:0] dot_exp_s2[0:TERMS-1];
-  reg [TERMS-1:0] dot_sign_s2;
-  reg [EXP_W-1:0] dot_max_s2;
-
-  // largest exponent as a tree of compares, leaf TERMS-1+t holding term t
-  wire [EXP_W-1:0] max_node[0:2*TERMS-2];
+  function [EXP_W-1:0] max_exp;
+    input [EXP_W-1:0] a;
+    input [EXP_W-1:0] b;
+    begin
+      max_exp = (a > b) ? a : b;
+    end
+  endfunction
 
   generate
-    for (term = 0; term < TERMS; term = term + 1) begin : g_max_leaf
-      assign max_node[TERMS-1+term] = dot_exp_s1[term];
+    for (term = 0; term < QUADS; term = term + 1) begin : g_quad
+      always @(posedge clk) begin
+        dot_quad_s1[term] <= max_exp(
+            max_exp(
+                dot_exp_sum[4*term], dot_exp_sum[4*term+1]
+            ),
+            max_exp(
+                dot_exp_sum[4*term+2], dot_exp_sum[4*term+3])
+        );
+      end
     end
-    for (term = 0; term < TERMS - 1; term = term + 1) begin : g_max_node
+  endgenerate
+
+  // stage 2: exact products and the largest exponent
+  reg [EXP_W-1:0] dot_exp_s2[0:TERMS-1];
+  reg [TERMS-1:0] dot_zero_s2;
+  reg [TERMS-1:0] dot_sign_s2;
+  integer index;
+  reg [EXP_W-1:0] dot_max_s2;
+
+  // largest exponent as a tree of compares, two levels in stage 1 and three in stage 2; node
+  // QUADS-1+k of the stage 2 tree holds the largest of terms 4k to 4k+3
+  wire [EXP_W-1:0] max_node[0:2*QUADS-2];
+
+  generate
+    for (term = 0; term < QUADS; term = term + 1) begin : g_max_leaf
+      assign max_node[QUADS-1+term] = dot_quad_s1[term];
+    end
+    for (term = 0; term < QUADS - 1; term = term + 1) begin : g_max_node
       assign max_node[term] = (max_node[2*term+1] > max_node[2*term+2]) ? max_node[2*term+1] :
           max_node[2*term+2];
     end
@@ -82,20 +106,11 @@ module ust_jrot_dot (
 
   wire [EXP_W-1:0] dot_max = max_node[0];
 
-  generate
-    for (term = 0; term < TERMS; term = term + 1) begin : g_prod
-      wire [PROD_W-1:0] prod_cross = {{HALF_W{1'b0}}, dot_hl_s1[term], {HALF_W{1'b0}}} +
-          {{HALF_W{1'b0}}, dot_lh_s1[term], {HALF_W{1'b0}}};
-      wire [PROD_W-1:0] prod_full = {dot_hh_s1[term], dot_ll_s1[term]} + prod_cross;
-
-      always @(posedge clk) begin
-        dot_mant_s2[term] <= dot_zero_s1[term] ? {PROD_W{1'b0}} : prod_full;
-        dot_exp_s2[term]  <= dot_exp_s1[term];
-      end
-    end
-  endgenerate
-
   always @(posedge clk) begin
+    for (index = 0; index < TERMS; index = index + 1) begin
+      dot_exp_s2[index] <= dot_exp_s1[index];
+    end
+    dot_zero_s2 <= dot_zero_s1;
     dot_sign_s2 <= dot_sign_s1;
     dot_max_s2  <= dot_max;
   end
@@ -109,8 +124,8 @@ module ust_jrot_dot (
   generate
     for (term = 0; term < TERMS; term = term + 1) begin : g_align
       wire [EXP_W-1:0] align_shift = dot_max_s2 - dot_exp_s2[term];
-      wire align_far = (align_shift >= FAR_SHIFT);
-      wire [PROD_W-1:0] align_mag = align_far ? {PROD_W{1'b0}} : dot_mant_s2[term] >> align_shift;
+      wire align_far = (align_shift >= FAR_SHIFT) || dot_zero_s2[term];
+      wire [PROD_W-1:0] align_mag = align_far ? {PROD_W{1'b0}} : dot_prod[term] >> align_shift;
       wire [SUM_W-1:0] align_term = {{(SUM_W - PROD_W) {1'b0}}, align_mag};
 
       always @(posedge clk) begin
@@ -120,7 +135,6 @@ module ust_jrot_dot (
   endgenerate
 
   reg [SUM_W-1:0] dot_negatives;
-  integer index;
 
   always @(*) begin
     dot_negatives = {SUM_W{1'b0}};
