@@ -1,0 +1,198 @@
+module ust_jang_fix (
+    clk,
+    c,
+    s,
+    identity,
+    unit_c,
+    negate,
+    c_out,
+    s_out
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam PROD_W = 2 * MANT_W;
+  localparam SHIFT_W = 6;
+  localparam CALC_W = UST_EXP_W + 2;
+  localparam PARTS = 3;
+  localparam DEPTH = 5;
+  localparam FIX_FRAC_W = 34;
+  localparam NORM_W = FIX_FRAC_W + 5;
+  localparam DELTA_W = 17;
+  localparam HALF_W = MANT_W / 2;
+  localparam PART_W = HALF_W + 1 + DELTA_W;
+  localparam CORR_W = PART_W + HALF_W + 1;
+  localparam GUARD_W = 8;
+  localparam DROP_W = FIX_FRAC_W + 1 - GUARD_W;
+  localparam VALUE_W = MANT_W + GUARD_W + 1;
+  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_EXP_W-1:0] EXP_HIGH = UST_EXP_BIAS;
+  localparam [SHIFT_W-1:0] SHIFT_OUT = 63;
+  localparam signed [CALC_W-1:0] SHIFT_BASE = 2 * (UST_EXP_BIAS + UST_WIDE_FRAC_W) - FIX_FRAC_W;
+  localparam signed [NORM_W-1:0] ONE = 1 <<< FIX_FRAC_W;
+  localparam signed [NORM_W-1:0] DELTA_LIMIT = 1 <<< (DELTA_W - 1);
+  localparam signed [CORR_W-1:0] CORR_HALF = 1 <<< (DROP_W - 1);
+
+  input clk;
+  input [UST_WIDE_W-1:0] c;
+  input [UST_CWIDE_W-1:0] s;
+  input identity;
+  input unit_c;
+  input negate;
+  output [UST_WIDE_W-1:0] c_out;
+  output [UST_CWIDE_W-1:0] s_out;
+
+  // parts in the order c, Re s, Im s
+  wire [UST_WIDE_W-1:0] fx_in[0:PARTS-1];
+  assign fx_in[0] = c;
+  assign fx_in[1] = s[UST_WIDE_W-1:0];
+  assign fx_in[2] = s[UST_CWIDE_W-1:UST_WIDE_W];
+
+  wire [PROD_W-1:0] fx_square[0:PARTS-1];
+  reg [SHIFT_W-1:0] fx_shift_s1[0:PARTS-1];
+  reg [SHIFT_W-1:0] fx_shift_s2[0:PARTS-1];
+  reg [UST_WIDE_W-1:0] fx_value_pipe[0:PARTS-1][0:DEPTH-1];
+  reg [UST_WIDE_W-1:0] fx_out_s6[0:PARTS-1];
+  reg [DEPTH-1:0] fx_identity_pipe;
+  reg [DEPTH-1:0] fx_unit_pipe;
+  reg [DEPTH-1:0] fx_negate_pipe;
+  reg fx_wild_s1;
+  reg fx_wild_s2;
+  reg fx_wild_s3;
+  reg fx_in_range_s4;
+  reg fx_in_range_s5;
+  reg signed [NORM_W-1:0] fx_delta_s3;
+
+  // a part at or above 2 cannot come from a rotation, and is passed on uncorrected
+  wire fx_wild = (fx_in[0][SIGN_BIT-1:EXP_LSB] > EXP_HIGH) |
+      (fx_in[1][SIGN_BIT-1:EXP_LSB] > EXP_HIGH) | (fx_in[2][SIGN_BIT-1:EXP_LSB] > EXP_HIGH);
+
+  always @(posedge clk) begin
+    fx_identity_pipe <= {fx_identity_pipe[DEPTH-2:0], identity};
+    fx_unit_pipe <= {fx_unit_pipe[DEPTH-2:0], unit_c};
+    fx_negate_pipe <= {fx_negate_pipe[DEPTH-2:0], negate};
+    fx_wild_s1 <= fx_wild;
+    fx_wild_s2 <= fx_wild_s1;
+    fx_wild_s3 <= fx_wild_s2;
+  end
+
+  // stage 3: delta = c^2 + |s|^2 - 1 in fixed point, 2^-34 at the lsb
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] fx_term0 = fx_square[0] >> fx_shift_s2[0];
+  wire [PROD_W-1:0] fx_term1 = fx_square[1] >> fx_shift_s2[1];
+  wire [PROD_W-1:0] fx_term2 = fx_square[2] >> fx_shift_s2[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [NORM_W-1:0] fx_delta = $signed({1'b0, fx_term0[NORM_W-2:0]}) +
+      $signed({1'b0, fx_term1[NORM_W-2:0]}) + $signed({1'b0, fx_term2[NORM_W-2:0]}) - ONE;
+
+  always @(posedge clk) begin
+    fx_delta_s3 <= fx_delta;
+  end
+
+  // stage 4: a delta of 2^-18 or more is left uncorrected
+  wire fx_in_range = (fx_delta_s3 < DELTA_LIMIT) && (fx_delta_s3 > -DELTA_LIMIT) && !fx_wild_s3;
+  wire signed [DELTA_W-1:0] fx_delta_used = fx_in_range ? fx_delta_s3[DELTA_W-1:0] :
+      {DELTA_W{1'b0}};
+
+  always @(posedge clk) begin
+    fx_in_range_s4 <= fx_in_range;
+    fx_in_range_s5 <= fx_in_range_s4;
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < PARTS; g = g + 1) begin : g_part
+      wire [UST_EXP_W-1:0] fx_exp = fx_in[g][SIGN_BIT-1:EXP_LSB];
+      wire [MANT_W-1:0] fx_mant = (fx_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+          {1'b1, fx_in[g][EXP_LSB-1:0]};
+
+      // stage 1: partial products of the square; v^2 = m^2 2^(2E - 300), so its fixed-point
+      // value is m^2 >> (266 - 2E)
+      wire signed [CALC_W-1:0] fx_shift = SHIFT_BASE - $signed({1'b0, fx_exp, 1'b0});
+
+      ust_jang_mant_mul u_square (
+          .clk(clk),
+          .a  (fx_mant),
+          .b  (fx_mant),
+          .p  (fx_square[g])
+      );
+
+      integer stage;
+
+      always @(posedge clk) begin
+        fx_shift_s1[g] <= (fx_shift > $signed({4'd0, SHIFT_OUT})) ? SHIFT_OUT :
+            fx_shift[SHIFT_W-1:0];
+        fx_shift_s2[g] <= fx_shift_s1[g];
+        fx_value_pipe[g][0] <= fx_in[g];
+        for (stage = 1; stage < DEPTH; stage = stage + 1) begin
+          fx_value_pipe[g][stage] <= fx_value_pipe[g][stage-1];
+        end
+      end
+
+      // stage 4: m delta in two halves of m
+      wire [UST_WIDE_FRAC_W-1:0] fx_value_s3 = fx_value_pipe[g][2][EXP_LSB-1:0];
+      reg signed [PART_W-1:0] fx_part_hi_s4;
+      reg signed [PART_W-1:0] fx_part_lo_s4;
+
+      always @(posedge clk) begin
+        fx_part_hi_s4 <= $signed({2'b01, fx_value_s3[EXP_LSB-1:HALF_W]}) * fx_delta_used;
+        fx_part_lo_s4 <= $signed({1'b0, fx_value_s3[HALF_W-1:0]}) * fx_delta_used;
+      end
+
+      // stage 5: m (1 - delta / 2) with eight guard bits, m delta / 2 rounded to them
+      wire [UST_WIDE_FRAC_W-1:0] fx_value_s4 = fx_value_pipe[g][3][EXP_LSB-1:0];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [CORR_W-1:0] fx_corr = ($signed({fx_part_hi_s4, {HALF_W{1'b0}}}) +
+          $signed({{(CORR_W - PART_W) {fx_part_lo_s4[PART_W-1]}}, fx_part_lo_s4}) + CORR_HALF) >>>
+          DROP_W;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [VALUE_W-1:0] fx_value_s5;
+
+      always @(posedge clk) begin
+        fx_value_s5 <= {2'b01, fx_value_s4[EXP_LSB-1:0], {GUARD_W{1'b0}}} - fx_corr[VALUE_W-1:0];
+      end
+
+      // stage 6: normalize and round, then the rotation's own rules
+      wire [UST_WIDE_W-1:0] fx_value_in = fx_value_pipe[g][4];
+      wire [UST_EXP_W-1:0] fx_exp_in = fx_value_in[SIGN_BIT-1:EXP_LSB];
+      wire fx_high = fx_value_s5[VALUE_W-1];
+      wire fx_mid = fx_value_s5[VALUE_W-2];
+      wire [MANT_W-1:0] fx_mant5 = fx_high ? fx_value_s5[VALUE_W-1:GUARD_W+1] :
+          fx_mid ? fx_value_s5[VALUE_W-2:GUARD_W] : fx_value_s5[VALUE_W-3:GUARD_W-1];
+      wire fx_guard = fx_high ? fx_value_s5[GUARD_W] :
+          fx_mid ? fx_value_s5[GUARD_W-1] : fx_value_s5[GUARD_W-2];
+      wire fx_sticky = fx_high ? |fx_value_s5[GUARD_W-1:0] :
+          fx_mid ? |fx_value_s5[GUARD_W-2:0] : |fx_value_s5[GUARD_W-3:0];
+      wire [MANT_W:0] fx_mant_rnd = {1'b0, fx_mant5} +
+          {{MANT_W{1'b0}}, fx_guard & (fx_sticky | fx_mant5[0])};
+      wire [CALC_W-1:0] fx_exp_new = {2'b00, fx_exp_in} + {{(CALC_W - 1) {1'b0}}, fx_high} -
+          {{(CALC_W - 1) {1'b0}}, !fx_high && !fx_mid} +
+          {{(CALC_W - 1) {1'b0}}, fx_mant_rnd[MANT_W]};
+      wire [UST_WIDE_W-1:0] fx_fixed = (fx_exp_new == 0) ? UST_WIDE_ZERO :
+          {fx_value_in[SIGN_BIT], fx_exp_new[UST_EXP_W-1:0], fx_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+      wire [UST_WIDE_W-1:0] fx_word = (fx_exp_in == EXP_ZERO) ? UST_WIDE_ZERO :
+          fx_in_range_s5 ? fx_fixed : fx_value_in;
+      wire fx_flip = (g != 0) && fx_negate_pipe[DEPTH-1] &&
+          (fx_word[SIGN_BIT-1:EXP_LSB] != EXP_ZERO);
+
+      always @(posedge clk) begin
+        if (g == 0 && (fx_identity_pipe[DEPTH-1] || fx_unit_pipe[DEPTH-1])) begin
+          fx_out_s6[g] <= UST_WIDE_ONE;
+        end else if (g != 0 && fx_identity_pipe[DEPTH-1]) begin
+          fx_out_s6[g] <= UST_WIDE_ZERO;
+        end else begin
+          fx_out_s6[g] <= {fx_word[SIGN_BIT] ^ fx_flip, fx_word[SIGN_BIT-1:0]};
+        end
+      end
+    end
+  endgenerate
+
+  assign c_out = fx_out_s6[0];
+  assign s_out = {fx_out_s6[2], fx_out_s6[1]};
+
+endmodule

@@ -1,0 +1,197 @@
+module ust_jang_sumsq (
+    clk,
+    d,
+    gamma,
+    e,
+    d_norm,
+    gamma_norm,
+    d_square,
+    d_exp
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam PROD_W = 2 * MANT_W;
+  localparam SHIFT_W = 6;
+  localparam FIX_FRAC_W = 28;
+  localparam SUM_W = FIX_FRAC_W + 6;
+  localparam POS_W = 3;
+  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_EXP_W-1:0] EXP_TOP = UST_EXP_BIAS;
+  localparam [SHIFT_W-1:0] SHIFT_OUT = 63;
+
+  input clk;
+  input [UST_WIDE_W-1:0] d;
+  input [UST_CWIDE_W-1:0] gamma;
+  output [UST_WIDE_W-1:0] e;
+  output [UST_WIDE_W-1:0] d_norm;
+  output [UST_CWIDE_W-1:0] gamma_norm;
+  output [PROD_W-1:0] d_square;
+  output [UST_EXP_W-1:0] d_exp;
+
+  integer stage;
+
+  // operand fields
+  wire [UST_WIDE_W-1:0] ss_gr = gamma[UST_WIDE_W-1:0];
+  wire [UST_WIDE_W-1:0] ss_gi = gamma[UST_CWIDE_W-1:UST_WIDE_W];
+  wire [UST_EXP_W-1:0] ss_d_exp = d[SIGN_BIT-1:EXP_LSB];
+  wire [UST_EXP_W-1:0] ss_gr_exp = ss_gr[SIGN_BIT-1:EXP_LSB];
+  wire [UST_EXP_W-1:0] ss_gi_exp = ss_gi[SIGN_BIT-1:EXP_LSB];
+  wire [MANT_W-1:0] ss_d_mant = (ss_d_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+      {1'b1, d[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] ss_gr_mant = (ss_gr_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+      {1'b1, ss_gr[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] ss_gi_mant = (ss_gi_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+      {1'b1, ss_gi[EXP_LSB-1:0]};
+
+  // common scale: the largest of d, Re gamma and Im gamma is brought to [1, 2)
+  wire [UST_EXP_W-1:0] ss_max_dg = (ss_d_exp >= ss_gr_exp) ? ss_d_exp : ss_gr_exp;
+  wire [UST_EXP_W-1:0] ss_max = (ss_max_dg >= ss_gi_exp) ? ss_max_dg : ss_gi_exp;
+  wire [UST_EXP_W-1:0] ss_d_rel = ss_max - ss_d_exp;
+  wire [UST_EXP_W-1:0] ss_gr_rel = ss_max - ss_gr_exp;
+  wire [UST_EXP_W-1:0] ss_gi_rel = ss_max - ss_gi_exp;
+
+  // scaled operands; a part more than 2^126 below the largest becomes zero
+  function [UST_WIDE_W-1:0] scaled;
+    input [UST_WIDE_W-1:0] value;
+    input [UST_EXP_W-1:0] rel;
+    begin
+      if (value[SIGN_BIT-1:EXP_LSB] == EXP_ZERO || rel >= EXP_TOP) begin
+        scaled = UST_WIDE_ZERO;
+      end else begin
+        scaled = {value[SIGN_BIT], EXP_TOP - rel, value[EXP_LSB-1:0]};
+      end
+    end
+  endfunction
+
+  // right shift of a square into the fixed-point sum, 2^-28 at the lsb
+  function [SHIFT_W-1:0] square_shift;
+    input [UST_EXP_W-1:0] rel;
+    input [SHIFT_W-1:0] base;
+    begin
+      if (rel > 8'd22) begin
+        square_shift = SHIFT_OUT;
+      end else begin
+        square_shift = base + {rel[SHIFT_W-2:0], 1'b0};
+      end
+    end
+  endfunction
+
+  // stage 1: partial products and scale
+  wire [PROD_W-1:0] ss_d_sq;
+  wire [PROD_W-1:0] ss_gr_sq;
+  wire [PROD_W-1:0] ss_gi_sq;
+
+  ust_jang_mant_mul u_d_sq (
+      .clk(clk),
+      .a  (ss_d_mant),
+      .b  (ss_d_mant),
+      .p  (ss_d_sq)
+  );
+
+  ust_jang_mant_mul u_gr_sq (
+      .clk(clk),
+      .a  (ss_gr_mant),
+      .b  (ss_gr_mant),
+      .p  (ss_gr_sq)
+  );
+
+  ust_jang_mant_mul u_gi_sq (
+      .clk(clk),
+      .a  (ss_gi_mant),
+      .b  (ss_gi_mant),
+      .p  (ss_gi_sq)
+  );
+
+  reg [SHIFT_W-1:0] ss_d_shift_s1;
+  reg [SHIFT_W-1:0] ss_gr_shift_s1;
+  reg [SHIFT_W-1:0] ss_gi_shift_s1;
+  reg [UST_WIDE_W-1:0] ss_d_norm_pipe[0:3];
+  reg [UST_CWIDE_W-1:0] ss_gamma_norm_pipe[0:3];
+  reg [UST_EXP_W-1:0] ss_d_exp_s1;
+
+  always @(posedge clk) begin
+    ss_d_shift_s1 <= square_shift(ss_d_rel, 6'd18);
+    ss_gr_shift_s1 <= square_shift(ss_gr_rel, 6'd16);
+    ss_gi_shift_s1 <= square_shift(ss_gi_rel, 6'd16);
+    ss_d_norm_pipe[0] <= scaled(d, ss_d_rel);
+    ss_gamma_norm_pipe[0] <= {scaled(ss_gi, ss_gi_rel), scaled(ss_gr, ss_gr_rel)};
+    for (stage = 1; stage < 4; stage = stage + 1) begin
+      ss_d_norm_pipe[stage] <= ss_d_norm_pipe[stage-1];
+      ss_gamma_norm_pipe[stage] <= ss_gamma_norm_pipe[stage-1];
+    end
+    ss_d_exp_s1 <= ss_d_exp;
+  end
+
+  // stage 2: squares
+  reg [SHIFT_W-1:0] ss_d_shift_s2;
+  reg [SHIFT_W-1:0] ss_gr_shift_s2;
+  reg [SHIFT_W-1:0] ss_gi_shift_s2;
+  reg [UST_EXP_W-1:0] ss_d_exp_s2;
+
+  always @(posedge clk) begin
+    ss_d_shift_s2 <= ss_d_shift_s1;
+    ss_gr_shift_s2 <= ss_gr_shift_s1;
+    ss_gi_shift_s2 <= ss_gi_shift_s1;
+    ss_d_exp_s2 <= ss_d_exp_s1;
+  end
+
+  // stage 3: d^2 + 4 |gamma|^2 in fixed point, truncated below 2^-28
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] ss_d_term = ss_d_sq >> ss_d_shift_s2;
+  wire [PROD_W-1:0] ss_gr_term = ss_gr_sq >> ss_gr_shift_s2;
+  wire [PROD_W-1:0] ss_gi_term = ss_gi_sq >> ss_gi_shift_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [SUM_W-1:0] ss_sum_s3;
+
+  always @(posedge clk) begin
+    ss_sum_s3 <= ss_d_term[SUM_W-1:0] + ss_gr_term[SUM_W-1:0] + ss_gi_term[SUM_W-1:0];
+  end
+
+  // stage 4: normalize and round; the sum lies in [1, 36) unless every operand is zero
+  reg [POS_W-1:0] ss_top;
+
+  always @(*) begin
+    casez (ss_sum_s3[SUM_W-1:FIX_FRAC_W])
+      6'b1?????: ss_top = 3'd5;
+      6'b01????: ss_top = 3'd4;
+      6'b001???: ss_top = 3'd3;
+      6'b0001??: ss_top = 3'd2;
+      6'b00001?: ss_top = 3'd1;
+      default:   ss_top = 3'd0;
+    endcase
+  end
+
+  wire [SUM_W-1:0] ss_aligned = ss_sum_s3 << (3'd5 - ss_top);
+  wire [MANT_W-1:0] ss_mant = ss_aligned[SUM_W-1:SUM_W-MANT_W];
+  wire ss_guard = ss_aligned[SUM_W-MANT_W-1];
+  wire ss_sticky = |ss_aligned[SUM_W-MANT_W-2:0];
+  wire ss_round_up = ss_guard & (ss_sticky | ss_mant[0]);
+  wire [MANT_W:0] ss_mant_rnd = {1'b0, ss_mant} + {{MANT_W{1'b0}}, ss_round_up};
+  wire [UST_EXP_W-1:0] ss_exp_rnd = EXP_TOP + {{(UST_EXP_W - POS_W) {1'b0}}, ss_top} +
+      {{(UST_EXP_W - 1) {1'b0}}, ss_mant_rnd[MANT_W]};
+  wire ss_zero = ~|ss_sum_s3[SUM_W-1:FIX_FRAC_W];
+
+  reg [UST_WIDE_W-1:0] ss_e_s4;
+
+  always @(posedge clk) begin
+    if (ss_zero) begin
+      ss_e_s4 <= UST_WIDE_ZERO;
+    end else begin
+      ss_e_s4 <= {1'b0, ss_exp_rnd, ss_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+    end
+  end
+
+  assign e = ss_e_s4;
+  assign d_norm = ss_d_norm_pipe[3];
+  assign gamma_norm = ss_gamma_norm_pipe[3];
+  assign d_square = ss_d_sq;
+  assign d_exp = ss_d_exp_s2;
+
+endmodule
