@@ -93,7 +93,7 @@ def gate(alpha, beta, gamma, tau):
     t2 = round24(tau * tau)
     ab = round24(alpha * beta)
     rotate = g2 > t2 * ab
-    d = round_wide(beta - alpha)
+    d = round24(beta - alpha)
     tiny = d != 0 and 4 * g2 < Fraction(1, 1 << 24) * d * d
     return rotate, tiny, d
 

@@ -43,6 +43,7 @@ module ust_jang (
   localparam SIGN_BIT = UST_WIDE_W - 1;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_XEXP_W-1:0] REBIAS = UST_XEXP_BIAS - UST_EXP_BIAS;
   localparam [UST_XWIDE_W-1:0] XWIDE_ONE = {1'b0, 10'd511, {UST_WIDE_FRAC_W{1'b0}}};
 
   input clk;
@@ -94,13 +95,30 @@ module ust_jang (
     ang_pad_pipe <= {ang_pad_pipe[LAT-2:0], jrot_gram_pad && jrot_gram_valid};
   end
 
-  // d = beta - alpha
-  wire [UST_WIDE_W-1:0] ang_d;
+  // d = beta - alpha at the extended exponent range, where it is never flushed
+  function [UST_XWIDE_W-1:0] extended;
+    input [UST_WIDE_W-1:0] value;
+    begin
+      if (value[SIGN_BIT-1:EXP_LSB] == EXP_ZERO) begin
+        extended = {UST_XWIDE_W{1'b0}};
+      end else if (value[SIGN_BIT-1:EXP_LSB] == UST_EXP_SAT) begin
+        extended = {value[SIGN_BIT], {UST_XEXP_W{1'b1}}, {UST_WIDE_FRAC_W{1'b0}}};
+      end else begin
+        extended = {
+          value[SIGN_BIT], {2'b00, value[SIGN_BIT-1:EXP_LSB]} + REBIAS, value[EXP_LSB-1:0]
+        };
+      end
+    end
+  endfunction
 
-  ust_fp_add u_d (
+  wire [UST_XWIDE_W-1:0] ang_d;
+
+  ust_fp_add #(
+      .EXP_W(UST_XEXP_W)
+  ) u_d (
       .clk(clk),
-      .a  (jrot_gram_beta),
-      .b  ({~jrot_gram_alpha[SIGN_BIT], jrot_gram_alpha[SIGN_BIT-1:0]}),
+      .a  (extended(jrot_gram_beta)),
+      .b  (extended({~jrot_gram_alpha[SIGN_BIT], jrot_gram_alpha[SIGN_BIT-1:0]})),
       .y  (ang_d)
   );
 
@@ -118,7 +136,7 @@ module ust_jang (
   wire [UST_WIDE_W-1:0] ang_d_norm;
   wire [UST_CWIDE_W-1:0] ang_gamma_norm;
   wire [2*UST_WIDE_FRAC_W+1:0] ang_d_square;
-  wire [UST_EXP_W-1:0] ang_d_exp;
+  wire [UST_XEXP_W-1:0] ang_d_exp;
 
   ust_jang_sumsq u_sumsq (
       .clk       (clk),
@@ -165,7 +183,7 @@ module ust_jang (
   wire [UST_EXP_W-1:0] ang_norm_exp = ang_norm_alpha[SIGN_BIT-1:EXP_LSB];
   wire ang_norm_zero = (ang_norm_exp == EXP_ZERO) || ang_norm_alpha[SIGN_BIT];
   wire [UST_XWIDE_W-1:0] ang_norm_x = ang_norm_zero ? {UST_XWIDE_W{1'b0}} :
-      {1'b0, {2'b00, ang_norm_exp} + 10'd384, ang_norm_alpha[EXP_LSB-1:0]};
+      {1'b0, {2'b00, ang_norm_exp} + REBIAS, ang_norm_alpha[EXP_LSB-1:0]};
   wire ang_norm_at_ratio = ang_sig_valid_pipe[AT_RATIO_IN-1];
   wire [UST_WIDE_W-1:0] ang_ratio;
   wire [UST_WIDE_W-1:0] ang_inverse;
@@ -307,7 +325,7 @@ module ust_jang (
   always @(posedge clk) begin
     ang_identity_pipe <= {ang_identity_pipe[AT_CS-AT_GATE-2:0], !ang_apply};
     ang_tiny_pipe <= {ang_tiny_pipe[AT_CS-AT_GATE-2:0], ang_tiny};
-    ang_negative_pipe <= {ang_negative_pipe[AT_CS-AT_D-2:0], ang_d[SIGN_BIT]};
+    ang_negative_pipe <= {ang_negative_pipe[AT_CS-AT_D-2:0], ang_d[UST_XWIDE_W-1]};
     ang_apply_pipe <= {ang_apply_pipe[LAT-AT_GATE-2:0], ang_apply};
   end
 

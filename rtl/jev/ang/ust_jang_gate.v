@@ -22,11 +22,9 @@ module ust_jang_gate (
   localparam PROD_W = 2 * MANT_W;
   localparam CMP_W = UST_XEXP_W + 4;
   localparam [UST_XEXP_W-1:0] XEXP_ZERO = 0;
-  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
   localparam signed [CMP_W-1:0] TEST_BASE = 2 * UST_XEXP_BIAS - UST_XEXP_BIAS +
       UST_WIDE_FRAC_W;
-  localparam signed [CMP_W-1:0] TINY_BASE = 2 * (UST_EXP_BIAS + UST_WIDE_FRAC_W) + 26 -
-      UST_XEXP_BIAS - UST_WIDE_FRAC_W;
+  localparam signed [CMP_W-1:0] TINY_BASE = UST_XEXP_BIAS + UST_WIDE_FRAC_W + 26;
 
   input clk;
   input [UST_WIDE_W-1:0] alpha;
@@ -34,7 +32,7 @@ module ust_jang_gate (
   input [UST_CWIDE_W-1:0] gamma;
   input [UST_WIDE_W-1:0] tau;
   input [PROD_W-1:0] d_square;
-  input [UST_EXP_W-1:0] d_exp;
+  input [UST_XEXP_W-1:0] d_exp;
   output [UST_XWIDE_W-1:0] gamma_sq;
   output [UST_XWIDE_W-1:0] alpha_beta;
   output rotate;
@@ -112,7 +110,7 @@ module ust_jang_gate (
   reg [UST_XEXP_W-1:0] gt_tt_exp_pipe[0:3];
   reg [PROD_W-1:0] gt_tab_pipe[0:1];
   reg [PROD_W-1:0] gt_d_square_s7;
-  reg [UST_EXP_W-1:0] gt_d_exp_s7;
+  reg [UST_XEXP_W-1:0] gt_d_exp_s7;
 
   always @(posedge clk) begin
     gt_ab_pipe[0] <= gt_ab;
@@ -144,11 +142,11 @@ module ust_jang_gate (
 
   // stage 8: 4 |gamma|^2 < 2^-24 d^2 with d^2 exact
   wire signed [CMP_W-1:0] gt_tiny_k = $signed({4'd0, gt_g2_exp}) -
-      $signed({5'd0, gt_d_exp_s7, 1'b0}) + TINY_BASE;
+      $signed({3'd0, gt_d_exp_s7, 1'b0}) + TINY_BASE;
   wire [PROD_W-1:0] gt_g2_tiny = {{(PROD_W - MANT_W) {1'b0}}, gt_g2_mant} <<
       (gt_tiny_k[0] ? 23 : 24);
   wire gt_tiny_near = (gt_tiny_k == 23) || (gt_tiny_k == 24);
-  wire gt_tiny = (gt_d_exp_s7 != EXP_ZERO) && ((gt_g2_exp == XEXP_ZERO) || (gt_tiny_k < 23) ||
+  wire gt_tiny = (gt_d_exp_s7 != XEXP_ZERO) && ((gt_g2_exp == XEXP_ZERO) || (gt_tiny_k < 23) ||
       (gt_tiny_near && gt_g2_tiny < gt_d_square_s7));
 
   reg gt_rotate_s8;

@@ -14,6 +14,7 @@ module ust_jang_sumsq (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam XSIGN_BIT = UST_XWIDE_W - 1;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
   localparam PROD_W = 2 * MANT_W;
@@ -22,59 +23,73 @@ module ust_jang_sumsq (
   localparam SUM_W = FIX_FRAC_W + 6;
   localparam POS_W = 3;
   localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_XEXP_W-1:0] XEXP_ZERO = 0;
   localparam [UST_EXP_W-1:0] EXP_TOP = UST_EXP_BIAS;
+  localparam [UST_XEXP_W-1:0] XEXP_TOP = UST_EXP_BIAS;
+  localparam [UST_XEXP_W-1:0] REBIAS = UST_XEXP_BIAS - UST_EXP_BIAS;
   localparam [SHIFT_W-1:0] SHIFT_OUT = 63;
 
   input clk;
-  input [UST_WIDE_W-1:0] d;
+  input [UST_XWIDE_W-1:0] d;
   input [UST_CWIDE_W-1:0] gamma;
   output [UST_WIDE_W-1:0] e;
   output [UST_WIDE_W-1:0] d_norm;
   output [UST_CWIDE_W-1:0] gamma_norm;
   output [PROD_W-1:0] d_square;
-  output [UST_EXP_W-1:0] d_exp;
+  output [UST_XEXP_W-1:0] d_exp;
 
   integer stage;
 
   // operand fields
   wire [UST_WIDE_W-1:0] ss_gr = gamma[UST_WIDE_W-1:0];
   wire [UST_WIDE_W-1:0] ss_gi = gamma[UST_CWIDE_W-1:UST_WIDE_W];
-  wire [UST_EXP_W-1:0] ss_d_exp = d[SIGN_BIT-1:EXP_LSB];
-  wire [UST_EXP_W-1:0] ss_gr_exp = ss_gr[SIGN_BIT-1:EXP_LSB];
-  wire [UST_EXP_W-1:0] ss_gi_exp = ss_gi[SIGN_BIT-1:EXP_LSB];
-  wire [MANT_W-1:0] ss_d_mant = (ss_d_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+  // d comes at the extended exponent range, so a difference of tiny norms is not flushed
+  wire [UST_EXP_W-1:0] ss_gr_wexp = ss_gr[SIGN_BIT-1:EXP_LSB];
+  wire [UST_EXP_W-1:0] ss_gi_wexp = ss_gi[SIGN_BIT-1:EXP_LSB];
+  wire [UST_XEXP_W-1:0] ss_d_exp = d[XSIGN_BIT-1:EXP_LSB];
+  wire [UST_XEXP_W-1:0] ss_gr_exp = (ss_gr_wexp == EXP_ZERO) ? XEXP_ZERO :
+      {2'b00, ss_gr_wexp} + REBIAS;
+  wire [UST_XEXP_W-1:0] ss_gi_exp = (ss_gi_wexp == EXP_ZERO) ? XEXP_ZERO :
+      {2'b00, ss_gi_wexp} + REBIAS;
+  wire [MANT_W-1:0] ss_d_mant = (ss_d_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
       {1'b1, d[EXP_LSB-1:0]};
-  wire [MANT_W-1:0] ss_gr_mant = (ss_gr_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+  wire [MANT_W-1:0] ss_gr_mant = (ss_gr_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
       {1'b1, ss_gr[EXP_LSB-1:0]};
-  wire [MANT_W-1:0] ss_gi_mant = (ss_gi_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
+  wire [MANT_W-1:0] ss_gi_mant = (ss_gi_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
       {1'b1, ss_gi[EXP_LSB-1:0]};
 
   // common scale: the largest of d, Re gamma and Im gamma is brought to [1, 2)
-  wire [UST_EXP_W-1:0] ss_max_dg = (ss_d_exp >= ss_gr_exp) ? ss_d_exp : ss_gr_exp;
-  wire [UST_EXP_W-1:0] ss_max = (ss_max_dg >= ss_gi_exp) ? ss_max_dg : ss_gi_exp;
-  wire [UST_EXP_W-1:0] ss_d_rel = ss_max - ss_d_exp;
-  wire [UST_EXP_W-1:0] ss_gr_rel = ss_max - ss_gr_exp;
-  wire [UST_EXP_W-1:0] ss_gi_rel = ss_max - ss_gi_exp;
+  wire [UST_XEXP_W-1:0] ss_max_dg = (ss_d_exp >= ss_gr_exp) ? ss_d_exp : ss_gr_exp;
+  wire [UST_XEXP_W-1:0] ss_max = (ss_max_dg >= ss_gi_exp) ? ss_max_dg : ss_gi_exp;
+  wire [UST_XEXP_W-1:0] ss_d_rel = ss_max - ss_d_exp;
+  wire [UST_XEXP_W-1:0] ss_gr_rel = ss_max - ss_gr_exp;
+  wire [UST_XEXP_W-1:0] ss_gi_rel = ss_max - ss_gi_exp;
 
   // scaled operands; a part more than 2^126 below the largest becomes zero
   function [UST_WIDE_W-1:0] scaled;
-    input [UST_WIDE_W-1:0] value;
-    input [UST_EXP_W-1:0] rel;
+    input sign;
+    input [UST_XEXP_W-1:0] exp;
+    input [UST_WIDE_FRAC_W-1:0] frac;
+    input [UST_XEXP_W-1:0] rel;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [UST_XEXP_W-1:0] exp_new;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      if (value[SIGN_BIT-1:EXP_LSB] == EXP_ZERO || rel >= EXP_TOP) begin
+      exp_new = XEXP_TOP - rel;
+      if (exp == XEXP_ZERO || rel >= XEXP_TOP) begin
         scaled = UST_WIDE_ZERO;
       end else begin
-        scaled = {value[SIGN_BIT], EXP_TOP - rel, value[EXP_LSB-1:0]};
+        scaled = {sign, exp_new[UST_EXP_W-1:0], frac};
       end
     end
   endfunction
 
   // right shift of a square into the fixed-point sum, 2^-28 at the lsb
   function [SHIFT_W-1:0] square_shift;
-    input [UST_EXP_W-1:0] rel;
+    input [UST_XEXP_W-1:0] rel;
     input [SHIFT_W-1:0] base;
     begin
-      if (rel > 8'd22) begin
+      if (rel > 10'd22) begin
         square_shift = SHIFT_OUT;
       end else begin
         square_shift = base + {rel[SHIFT_W-2:0], 1'b0};
@@ -113,14 +128,17 @@ module ust_jang_sumsq (
   reg [SHIFT_W-1:0] ss_gi_shift_s1;
   reg [UST_WIDE_W-1:0] ss_d_norm_pipe[0:3];
   reg [UST_CWIDE_W-1:0] ss_gamma_norm_pipe[0:3];
-  reg [UST_EXP_W-1:0] ss_d_exp_s1;
+  reg [UST_XEXP_W-1:0] ss_d_exp_s1;
 
   always @(posedge clk) begin
     ss_d_shift_s1 <= square_shift(ss_d_rel, 6'd18);
     ss_gr_shift_s1 <= square_shift(ss_gr_rel, 6'd16);
     ss_gi_shift_s1 <= square_shift(ss_gi_rel, 6'd16);
-    ss_d_norm_pipe[0] <= scaled(d, ss_d_rel);
-    ss_gamma_norm_pipe[0] <= {scaled(ss_gi, ss_gi_rel), scaled(ss_gr, ss_gr_rel)};
+    ss_d_norm_pipe[0] <= scaled(d[XSIGN_BIT], ss_d_exp, d[EXP_LSB-1:0], ss_d_rel);
+    ss_gamma_norm_pipe[0] <= {
+      scaled(ss_gi[SIGN_BIT], ss_gi_exp, ss_gi[EXP_LSB-1:0], ss_gi_rel),
+      scaled(ss_gr[SIGN_BIT], ss_gr_exp, ss_gr[EXP_LSB-1:0], ss_gr_rel)
+    };
     for (stage = 1; stage < 4; stage = stage + 1) begin
       ss_d_norm_pipe[stage] <= ss_d_norm_pipe[stage-1];
       ss_gamma_norm_pipe[stage] <= ss_gamma_norm_pipe[stage-1];
@@ -132,7 +150,7 @@ module ust_jang_sumsq (
   reg [SHIFT_W-1:0] ss_d_shift_s2;
   reg [SHIFT_W-1:0] ss_gr_shift_s2;
   reg [SHIFT_W-1:0] ss_gi_shift_s2;
-  reg [UST_EXP_W-1:0] ss_d_exp_s2;
+  reg [UST_XEXP_W-1:0] ss_d_exp_s2;
 
   always @(posedge clk) begin
     ss_d_shift_s2 <= ss_d_shift_s1;
