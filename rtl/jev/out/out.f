@@ -1,0 +1,3 @@
+ust_jout_sort.v
+ust_jout_acc.v
+ust_jout.v
