@@ -1145,6 +1145,13 @@ wide format from its rounded alpha, beta and gamma, obey these bounds:
 - c and each part of s are within 2^-21 of the exact values for the same alpha, beta and gamma,
   apart from the rule that sets c to one.
 
+The threshold test and the rule that sets c to one are evaluated on the engine's wide alpha,
+beta and gamma with the following values, each product and sum rounded once to 24 significant
+bits at the extended exponent range, so that none of them flushes: g = Re(gamma)^2 + Im(gamma)^2
+(both squares rounded, then their sum), t = tau^2, p = alpha beta and d = beta - alpha. The pair
+is rotated when g > t p, and c is set to one when 4 g < 2^-24 d^2, both compared exactly. Near
+either boundary the outcome follows these rounded values rather than the exact ones.
+
 Each rotated element is formed in the wide format from products and sums rounded as the
 arithmetic rules say. Elements at or above M are zero and stay zero.
 

@@ -1191,3 +1191,147 @@ from ``ust_jrot`` during the core run, never both in a cycle) and one slice read
 ``ust_jseq`` (``jseq_mem_re``, ``jseq_mem_addr``), whose data ``jmem_rd_data`` follows the address
 by ``UST_JEV_MEM_RD_LAT`` cycles. A read of a slice in the cycle of a write to the same slice is
 never issued.
+
+Rotation unit
+~~~~~~~~~~~~~
+
+``ust_jang`` takes one request a cycle and answers every request after exactly 34 cycles, in
+request order. It has no stall and no table of its own: the consumer of ``jang_rot_*`` keeps the
+rotations of a step. Rotation and norm requests share the output timing, so a norm result can
+never overtake a rotation result or the reverse.
+
+The rotation is computed in a rearranged but equivalent form. With r1 = 1/h,
+y = 1 + \|d\| r1 and r2 = 1/sqrt(2y), the specification's q = 1/sqrt(2h(h + \|d\|)) equals
+r1 r2, so c = y r2 and s = sign(d) 2 gamma r1 r2. After d every step adds non-negative terms, so
+nothing cancels. The two reciprocal square roots and their inputs are formed as follows:
+
+- d is taken at the extended exponent range, so a difference of two tiny norms is not flushed.
+- d and gamma are scaled together by a power of two that brings the largest of d, Re(gamma) and
+  Im(gamma) into [1, 2). The rotation does not change under this scaling, e lies in [1, 36) and no
+  square flushes. A part more than 2^126 below the largest becomes zero.
+- e = d^2 + 4 \|gamma\|^2 is one fused step: exact mantissa squares, a fixed-point sum truncated
+  below 2^-28 and one rounding.
+- y = 1 + \|d\| r1 is formed in fixed point from the exact product (x = \|d\| r1 is at most
+  one), with one rounding.
+- The reciprocal square roots use the library's table and evaluation (``ust_fp_rsqrt_table``,
+  ``ust_fp_quad``) without the three output registers that ``ust_fp_rsqrt`` adds, in 7 cycles.
+
+The last stage brings c^2 + \|s\|^2 to one. It forms delta = c^2 + \|s\|^2 - 1 exactly from the
+mantissa squares (fixed point, 2^-34 at the lsb) and replaces each of c, Re(s) and Im(s) by
+v (1 - delta / 2), formed in fixed point with eight guard bits and rounded once. The neglected
+term is 3 delta^2 / 8, far below an ulp. A delta of 2^-18 or more cannot come from the chain and
+is left uncorrected. The same stage applies the identity, the rule that sets c to one, and the
+sign of d.
+
+.. list-table:: Rotation chain
+   :header-rows: 1
+
+   * - step
+     - module
+     - cycles
+     - ready at
+   * - d = beta - alpha, extended range
+     - ``ust_fp_add``
+     - 4
+     - 4
+   * - scale, e = d^2 + 4 \|gamma\|^2
+     - ``ust_jang_sumsq``
+     - 4
+     - 8
+   * - r1 = 1/sqrt(e)
+     - ``ust_jang_rsqrt``
+     - 7
+     - 15
+   * - y = 1 + \|d\| r1, and 2 gamma r1
+     - ``ust_jang_onep``, ``ust_fp_mul``
+     - 3
+     - 18
+   * - r2 = 1/sqrt(2y)
+     - ``ust_jang_rsqrt``
+     - 7
+     - 25
+   * - c = y r2, s = 2 gamma r1 r2
+     - ``ust_fp_mul``
+     - 3
+     - 28
+   * - normalization, identity and c = 1 rules, sign of d
+     - ``ust_jang_fix``
+     - 6
+     - 34
+
+With this unit the dependence chain of a step at M = 32 is about 78 cycles, against 88 with a
+rotation unit of 44 cycles built from the library's present latencies (the other links
+unchanged).
+
+The threshold test and the rule for c run beside the chain (``ust_jang_gate``). The squares and
+alpha beta are products at the extended range, so none of them flushes or saturates. The test
+compares \|gamma\|^2 with the exact product of the rounded tau^2 and alpha beta, and the rule
+compares 2^26 \|gamma\|^2 with the exact square of d, both on the mantissas. Both are ready at cycle
+8. The ratio \|gamma\| / sqrt(alpha beta) is formed as X rsqrt(X Y) 2^(kx - ky), where \|gamma\|^2 =
+X 2^(2 kx) and alpha beta = Y 2^(2 ky) with X and Y in [1, 4), so neither the product nor the
+root leaves the wide range (``ust_jang_ratio``, ready at cycle 22). A norm request enters the same
+path with X from alpha and Y = 1, which gives sigma = X rsqrt(X) 2^kx and
+1/sigma = rsqrt(X) 2^-kx.
+
+The correction stage costs six cycles. It was kept because of these figures of the unit test
+(random pairs, special pairs, and the chain of 10^4 rotations at tau = 0), taken on the design
+and on a copy with the correction switched off:
+
+.. list-table:: Effect of the normalization stage
+   :header-rows: 1
+
+   * - figure
+     - without the stage
+     - with it
+   * - largest \|c^2 + \|s\|^2 - 1\|, random pairs
+     - 3.48 x 2^-24
+     - 1.39 x 2^-24
+   * - mean of c^2 + \|s\|^2 - 1, special pairs
+     - -0.119 x 2^-24
+     - -0.013 x 2^-24
+   * - relative drift of the Frobenius norm over the chain
+     - 2^-21.8
+     - 2^-27.0
+
+Without the stage the largest error is 0.87 of the bound of 2^-22, and an error analysis of the
+chain (two reciprocal square roots within 2 ulp and seven roundings) allows more than the bound.
+
+Ranking and beam rule
+~~~~~~~~~~~~~~~~~~~~~
+
+``ust_jout`` keeps the largest part of each column from its norm request (64 x 31 bits). When the
+column's sigma and 1/sigma arrive, it multiplies the largest part by 1/sigma with ``ust_fp_mul``,
+which rounds as the scale pass does, and takes the exponent byte E_max - 126 of the product (zero
+for a zero column). Four cycles later it inserts the column into a sorted list of 64 entries of
+sigma, 1/sigma, column index and exponent byte. Every entry compares the new sigma with its own
+(positive wide values compare as unsigned integers, equal values by column index), and the
+entries that the new column beats move down by one, so the list is in rank order after each
+insertion and ranking ends with the last one. The list itself drives ``jout_eig``, ``jout_inv``
+and ``jout_order``. It is cleared at ``jctl_run_start``, and columns at or above M are ignored.
+
+The prefix sums S_b start five cycles after ``jseq_rank_start`` and take one entry a cycle. The
+list falls, so each sigma is at most the sum it joins and the sum's exponent grows by at most one
+a step. Each sigma is aligned one cycle ahead to the sum's exponent of that cycle and to one more,
+and the add picks the alignment that the previous step left. The loop is an add and a rounding,
+one cycle, and every S_b is stored. Then f S_M is one rounded product, B_out is one more than the
+number of b up to B_max with S_b below it (the sums never fall), capped at B_max, and B_out is
+B_max when f is zero. The fraction is S_B rsqrt(S_M^2) on both sums scaled so that S_M lies in
+[1, 2), within 2.7 ulp by its rounding steps. ``jout_rank_deficient`` is set when the sigma of
+rank B_out - 1 is zero, and ``jout_vexp`` keeps the exponent bytes of ranks below B_out.
+
+.. list-table:: Result timing at M = 64
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - last sigma to the end of ranking
+     - 5
+   * - prefix sums
+     - M + 3
+   * - f S_M, B_out, S_M^2, rsqrt, fraction
+     - 17
+   * - ``jseq_rank_start`` to ``jout_done``
+     - M + 24, 88 at M = 64
+
+With the norm pass at two cycles a column and the 34 cycles of ``ust_jang``, the norms, ranking
+and beam rule take about 128 + 34 + 88 = 250 cycles at M = 64.

@@ -1,0 +1,2 @@
+ust_jang_checker.sv
+ust_jang_bind.sv

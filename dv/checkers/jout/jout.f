@@ -1,0 +1,2 @@
+ust_jout_checker.sv
+ust_jout_bind.sv

@@ -1,0 +1,1 @@
+bind ust_jout ust_jout_checker u_jout_checker (.*);
