@@ -33,9 +33,9 @@ module ust_jang (
   localparam LAT = 34;
   localparam AT_D = 4;
   localparam AT_E = 8;
-  localparam AT_GATE = 8;
-  localparam AT_RATIO_IN = 7;
-  localparam AT_RATIO = 22;
+  localparam AT_GATE = 9;
+  localparam AT_RATIO_IN = 8;
+  localparam AT_RATIO = 23;
   localparam AT_R1 = 15;
   localparam AT_Y = 18;
   localparam AT_R2 = 25;
@@ -132,11 +132,9 @@ module ust_jang (
   end
 
   // e = d^2 + 4 |gamma|^2 on d and gamma scaled together
-  wire [UST_WIDE_W-1:0] ang_e;
-  wire [UST_WIDE_W-1:0] ang_d_norm;
+  wire [ UST_WIDE_W-1:0] ang_e;
+  wire [ UST_WIDE_W-1:0] ang_d_norm;
   wire [UST_CWIDE_W-1:0] ang_gamma_norm;
-  wire [2*UST_WIDE_FRAC_W+1:0] ang_d_square;
-  wire [UST_XEXP_W-1:0] ang_d_exp;
 
   ust_jang_sumsq u_sumsq (
       .clk       (clk),
@@ -144,9 +142,7 @@ module ust_jang (
       .gamma     (ang_gamma_pipe[AT_D-1]),
       .e         (ang_e),
       .d_norm    (ang_d_norm),
-      .gamma_norm(ang_gamma_norm),
-      .d_square  (ang_d_square),
-      .d_exp     (ang_d_exp)
+      .gamma_norm(ang_gamma_norm)
   );
 
   // threshold test and the tiny-rotation rule
@@ -161,8 +157,7 @@ module ust_jang (
       .beta      (jrot_gram_beta),
       .gamma     (jrot_gram_gamma),
       .tau       (jctl_job_tau),
-      .d_square  (ang_d_square),
-      .d_exp     (ang_d_exp),
+      .d         (ang_d),
       .gamma_sq  (ang_gamma_sq),
       .alpha_beta(ang_alpha_beta),
       .rotate    (ang_rotate),
@@ -196,14 +191,14 @@ module ust_jang (
       .inverse(ang_inverse)
   );
 
-  reg [UST_WIDE_W-1:0] ang_ratio_pipe[0:LAT-AT_RATIO-1];
+  reg [UST_WIDE_W-1:0] ang_ratio_pipe  [0:LAT-AT_RATIO-1];
   reg [UST_WIDE_W-1:0] ang_inverse_pipe[0:LAT-AT_RATIO-1];
 
   always @(posedge clk) begin
-    ang_ratio_pipe[0] <= ang_pad_pipe[AT_RATIO-1] ? UST_WIDE_ZERO : ang_ratio;
+    ang_ratio_pipe[0]   <= ang_pad_pipe[AT_RATIO-1] ? UST_WIDE_ZERO : ang_ratio;
     ang_inverse_pipe[0] <= ang_inverse;
     for (stage = 1; stage < LAT - AT_RATIO; stage = stage + 1) begin
-      ang_ratio_pipe[stage] <= ang_ratio_pipe[stage-1];
+      ang_ratio_pipe[stage]   <= ang_ratio_pipe[stage-1];
       ang_inverse_pipe[stage] <= ang_inverse_pipe[stage-1];
     end
   end
@@ -218,7 +213,7 @@ module ust_jang (
   );
 
   // y = 1 + |d| r1 and g = 2 gamma r1
-  reg [UST_WIDE_W-1:0] ang_d_norm_pipe[0:AT_R1-AT_E-1];
+  reg [ UST_WIDE_W-1:0] ang_d_norm_pipe[0:AT_R1-AT_E-1];
   reg [UST_CWIDE_W-1:0] ang_gamma2_pipe[0:AT_R1-AT_E-1];
 
   function [UST_WIDE_W-1:0] doubled;
@@ -277,7 +272,7 @@ module ust_jang (
       .y  (ang_r2)
   );
 
-  reg [UST_WIDE_W-1:0] ang_y_pipe[0:AT_R2-AT_Y-1];
+  reg [ UST_WIDE_W-1:0] ang_y_pipe[0:AT_R2-AT_Y-1];
   reg [UST_CWIDE_W-1:0] ang_g_pipe[0:AT_R2-AT_Y-1];
 
   always @(posedge clk) begin
@@ -330,7 +325,7 @@ module ust_jang (
   end
 
   // c^2 + |s|^2 brought to one
-  wire [UST_WIDE_W-1:0] ang_c_out;
+  wire [ UST_WIDE_W-1:0] ang_c_out;
   wire [UST_CWIDE_W-1:0] ang_s_out;
 
   ust_jang_fix u_fix (

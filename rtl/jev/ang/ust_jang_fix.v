@@ -26,7 +26,6 @@ module ust_jang_fix (
   localparam DELTA_W = 17;
   localparam HALF_W = MANT_W / 2;
   localparam PART_W = HALF_W + 1 + DELTA_W;
-  localparam CORR_W = PART_W + HALF_W + 1;
   localparam GUARD_W = 8;
   localparam DROP_W = FIX_FRAC_W + 1 - GUARD_W;
   localparam VALUE_W = MANT_W + GUARD_W + 1;
@@ -34,9 +33,7 @@ module ust_jang_fix (
   localparam [UST_EXP_W-1:0] EXP_HIGH = UST_EXP_BIAS;
   localparam [SHIFT_W-1:0] SHIFT_OUT = 63;
   localparam signed [CALC_W-1:0] SHIFT_BASE = 2 * (UST_EXP_BIAS + UST_WIDE_FRAC_W) - FIX_FRAC_W;
-  localparam signed [NORM_W-1:0] ONE = 1 <<< FIX_FRAC_W;
-  localparam signed [NORM_W-1:0] DELTA_LIMIT = 1 <<< (DELTA_W - 1);
-  localparam signed [CORR_W-1:0] CORR_HALF = 1 <<< (DROP_W - 1);
+  localparam signed [NORM_W-DELTA_W:0] ONE_HIGH = 1 <<< (FIX_FRAC_W - DELTA_W);
 
   input clk;
   input [UST_WIDE_W-1:0] c;
@@ -54,8 +51,6 @@ module ust_jang_fix (
   assign fx_in[2] = s[UST_CWIDE_W-1:UST_WIDE_W];
 
   wire [PROD_W-1:0] fx_square[0:PARTS-1];
-  reg [SHIFT_W-1:0] fx_shift_s1[0:PARTS-1];
-  reg [SHIFT_W-1:0] fx_shift_s2[0:PARTS-1];
   reg [UST_WIDE_W-1:0] fx_value_pipe[0:PARTS-1][0:DEPTH-1];
   reg [UST_WIDE_W-1:0] fx_out_s6[0:PARTS-1];
   reg [DEPTH-1:0] fx_identity_pipe;
@@ -63,10 +58,10 @@ module ust_jang_fix (
   reg [DEPTH-1:0] fx_negate_pipe;
   reg fx_wild_s1;
   reg fx_wild_s2;
-  reg fx_wild_s3;
+  reg fx_in_range_s3;
   reg fx_in_range_s4;
   reg fx_in_range_s5;
-  reg signed [NORM_W-1:0] fx_delta_s3;
+  reg signed [DELTA_W-1:0] fx_delta_s3;
 
   // a part at or above 2 cannot come from a rotation, and is passed on uncorrected
   wire fx_wild = (fx_in[0][SIGN_BIT-1:EXP_LSB] > EXP_HIGH) |
@@ -78,29 +73,40 @@ module ust_jang_fix (
     fx_negate_pipe <= {fx_negate_pipe[DEPTH-2:0], negate};
     fx_wild_s1 <= fx_wild;
     fx_wild_s2 <= fx_wild_s1;
-    fx_wild_s3 <= fx_wild_s2;
   end
 
-  // stage 3: delta = c^2 + |s|^2 - 1 in fixed point, 2^-34 at the lsb
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] fx_term0 = fx_square[0] >> fx_shift_s2[0];
-  wire [PROD_W-1:0] fx_term1 = fx_square[1] >> fx_shift_s2[1];
-  wire [PROD_W-1:0] fx_term2 = fx_square[2] >> fx_shift_s2[2];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [NORM_W-1:0] fx_delta = $signed({1'b0, fx_term0[NORM_W-2:0]}) +
-      $signed({1'b0, fx_term1[NORM_W-2:0]}) + $signed({1'b0, fx_term2[NORM_W-2:0]}) - ONE;
+  // stage 3: delta = c^2 + |s|^2 - 1 in fixed point, 2^-34 at the lsb. Only its low 17 bits
+  // are kept; the bits above them come from a separate sum of the high parts of the squares,
+  // so that neither add is long. delta lies in [-2^16, 2^16) exactly when the high part plus
+  // the carry of the low sum is 0 (bit 16 clear) or -1 (bit 16 set). Outside that range, 2^-18
+  // and more, the correction is not applied.
+  localparam HIGH_W = NORM_W - DELTA_W + 1;
+
+  wire [DELTA_W+1:0] fx_low = {2'b00, fx_square[0][DELTA_W-1:0]} +
+      {2'b00, fx_square[1][DELTA_W-1:0]} + {2'b00, fx_square[2][DELTA_W-1:0]};
+  wire signed [HIGH_W-1:0] fx_upper = $signed(
+      {1'b0, fx_square[0][NORM_W-2:DELTA_W]}
+  ) + $signed(
+      {1'b0, fx_square[1][NORM_W-2:DELTA_W]}
+  ) + $signed(
+      {1'b0, fx_square[2][NORM_W-2:DELTA_W]}
+  ) - ONE_HIGH;
+  wire [1:0] fx_carry = fx_low[DELTA_W+1:DELTA_W];
+  wire fx_upper_is0 = (fx_upper == 0);
+  wire fx_upper_is1 = (fx_upper == -1);
+  wire fx_upper_is2 = (fx_upper == -2);
+  wire fx_upper_is3 = (fx_upper == -3);
+  wire fx_delta_top = fx_low[DELTA_W-1];
+  wire fx_in_range = !fx_wild_s2 && (fx_delta_top ?
+      ((fx_carry == 2'd0 && fx_upper_is1) || (fx_carry == 2'd1 && fx_upper_is2) ||
+       (fx_carry == 2'd2 && fx_upper_is3)) :
+      ((fx_carry == 2'd0 && fx_upper_is0) || (fx_carry == 2'd1 && fx_upper_is1) ||
+       (fx_carry == 2'd2 && fx_upper_is2)));
 
   always @(posedge clk) begin
-    fx_delta_s3 <= fx_delta;
-  end
-
-  // stage 4: a delta of 2^-18 or more is left uncorrected
-  wire fx_in_range = (fx_delta_s3 < DELTA_LIMIT) && (fx_delta_s3 > -DELTA_LIMIT) && !fx_wild_s3;
-  wire signed [DELTA_W-1:0] fx_delta_used = fx_in_range ? fx_delta_s3[DELTA_W-1:0] :
-      {DELTA_W{1'b0}};
-
-  always @(posedge clk) begin
-    fx_in_range_s4 <= fx_in_range;
+    fx_delta_s3 <= fx_low[DELTA_W-1:0];
+    fx_in_range_s3 <= fx_in_range;
+    fx_in_range_s4 <= fx_in_range_s3;
     fx_in_range_s5 <= fx_in_range_s4;
   end
 
@@ -111,23 +117,24 @@ module ust_jang_fix (
       wire [MANT_W-1:0] fx_mant = (fx_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
           {1'b1, fx_in[g][EXP_LSB-1:0]};
 
-      // stage 1: partial products of the square; v^2 = m^2 2^(2E - 300), so its fixed-point
-      // value is m^2 >> (266 - 2E)
+      // stages 1 and 2: the square; v^2 = m^2 2^(2E - 300), so its fixed-point value is
+      // m^2 >> (266 - 2E)
       wire signed [CALC_W-1:0] fx_shift = SHIFT_BASE - $signed({1'b0, fx_exp, 1'b0});
+      wire [SHIFT_W-1:0] fx_shift_used = (fx_shift > $signed(
+          {4'd0, SHIFT_OUT}
+      )) ? SHIFT_OUT : fx_shift[SHIFT_W-1:0];
 
       ust_jang_mant_mul u_square (
-          .clk(clk),
-          .a  (fx_mant),
-          .b  (fx_mant),
-          .p  (fx_square[g])
+          .clk  (clk),
+          .a    (fx_mant),
+          .b    (fx_mant),
+          .shift(fx_shift_used),
+          .p    (fx_square[g])
       );
 
       integer stage;
 
       always @(posedge clk) begin
-        fx_shift_s1[g] <= (fx_shift > $signed({4'd0, SHIFT_OUT})) ? SHIFT_OUT :
-            fx_shift[SHIFT_W-1:0];
-        fx_shift_s2[g] <= fx_shift_s1[g];
         fx_value_pipe[g][0] <= fx_in[g];
         for (stage = 1; stage < DEPTH; stage = stage + 1) begin
           fx_value_pipe[g][stage] <= fx_value_pipe[g][stage-1];
@@ -140,21 +147,26 @@ module ust_jang_fix (
       reg signed [PART_W-1:0] fx_part_lo_s4;
 
       always @(posedge clk) begin
-        fx_part_hi_s4 <= $signed({2'b01, fx_value_s3[EXP_LSB-1:HALF_W]}) * fx_delta_used;
-        fx_part_lo_s4 <= $signed({1'b0, fx_value_s3[HALF_W-1:0]}) * fx_delta_used;
+        fx_part_hi_s4 <= $signed({2'b01, fx_value_s3[EXP_LSB-1:HALF_W]}) * fx_delta_s3;
+        fx_part_lo_s4 <= $signed({1'b0, fx_value_s3[HALF_W-1:0]}) * fx_delta_s3;
       end
 
-      // stage 5: m (1 - delta / 2) with eight guard bits, m delta / 2 rounded to them
+      // stage 5: m (1 - delta / 2) with eight guard bits. Each half of m delta / 2 is floored to
+      // the guard bits, which leaves the result about one guard bit high, so one is taken off to
+      // keep the mean of c^2 + |s|^2 - 1 at zero.
       wire [UST_WIDE_FRAC_W-1:0] fx_value_s4 = fx_value_pipe[g][3][EXP_LSB-1:0];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [CORR_W-1:0] fx_corr = ($signed({fx_part_hi_s4, {HALF_W{1'b0}}}) +
-          $signed({{(CORR_W - PART_W) {fx_part_lo_s4[PART_W-1]}}, fx_part_lo_s4}) + CORR_HALF) >>>
-          DROP_W;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [VALUE_W-1:0] fx_hi_wide = {
+        {(VALUE_W - PART_W) {fx_part_hi_s4[PART_W-1]}}, fx_part_hi_s4
+      };
+      wire signed [VALUE_W-1:0] fx_lo_wide = {
+        {(VALUE_W - PART_W) {fx_part_lo_s4[PART_W-1]}}, fx_part_lo_s4
+      };
+      wire signed [VALUE_W-1:0] fx_corr_hi = fx_hi_wide >>> (DROP_W - HALF_W);
+      wire signed [VALUE_W-1:0] fx_corr_lo = fx_lo_wide >>> DROP_W;
       reg [VALUE_W-1:0] fx_value_s5;
 
       always @(posedge clk) begin
-        fx_value_s5 <= {2'b01, fx_value_s4[EXP_LSB-1:0], {GUARD_W{1'b0}}} - fx_corr[VALUE_W-1:0];
+        fx_value_s5 <= {2'b01, fx_value_s4, {GUARD_W{1'b0}}} - fx_corr_hi - fx_corr_lo - 1'b1;
       end
 
       // stage 6: normalize and round, then the rotation's own rules

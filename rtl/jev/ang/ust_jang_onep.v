@@ -37,8 +37,11 @@ module ust_jang_onep (
 
   // a b = P 2^(ea + eb - 46) with P the mantissa product, so the fixed-point x with 2^-30 at
   // the lsb is P >> (16 - ea - eb)
-  wire signed [CALC_W-1:0] op_exp_sum = $signed({2'b00, op_a_exp}) +
-      $signed({2'b00, op_b_exp}) - BIAS2;
+  wire signed [CALC_W-1:0] op_exp_sum = $signed(
+      {2'b00, op_a_exp}
+  ) + $signed(
+      {2'b00, op_b_exp}
+  ) - BIAS2;
   wire signed [CALC_W-1:0] op_shift = SHIFT_BASE - op_exp_sum;
   wire op_big = (op_shift < 0);
 
@@ -47,9 +50,10 @@ module ust_jang_onep (
 
   ust_jang_mant_mul u_mul (
       .clk(clk),
-      .a  ({1'b1, a[EXP_LSB-1:0]}),
-      .b  ({1'b1, b[EXP_LSB-1:0]}),
-      .p  (op_prod)
+      .a({1'b1, a[EXP_LSB-1:0]}),
+      .b({1'b1, b[EXP_LSB-1:0]}),
+      .shift(6'd0),
+      .p(op_prod)
   );
 
   reg [SHIFT_W-1:0] op_shift_s1;
@@ -70,8 +74,8 @@ module ust_jang_onep (
 
   always @(posedge clk) begin
     op_shift_s2 <= op_shift_s1;
-    op_zero_s2 <= op_zero_s1;
-    op_big_s2 <= op_big_s1;
+    op_zero_s2  <= op_zero_s1;
+    op_big_s2   <= op_big_s1;
   end
 
   // stage 3: 1 + x and round; x stays below 2 for every rotation, so a larger product is

@@ -82,10 +82,10 @@ module ust_jang_ratio (
     for (stage = 1; stage < 10; stage = stage + 1) begin
       rt_x_pipe[stage] <= rt_x_pipe[stage-1];
     end
-    rt_k_pipe[0] <= rt_k_s1;
+    rt_k_pipe[0]  <= rt_k_s1;
     rt_kx_pipe[0] <= rt_kx_s1;
     for (stage = 1; stage < 13; stage = stage + 1) begin
-      rt_k_pipe[stage] <= rt_k_pipe[stage-1];
+      rt_k_pipe[stage]  <= rt_k_pipe[stage-1];
       rt_kx_pipe[stage] <= rt_kx_pipe[stage-1];
     end
     rt_zero_pipe <= {rt_zero_pipe[11:0], rt_zero_s1};
@@ -127,15 +127,15 @@ module ust_jang_ratio (
 
   always @(posedge clk) begin
     if (rt_zero_pipe[12]) begin
-      rt_ratio_s15 <= UST_WIDE_ZERO;
+      rt_ratio_s15   <= UST_WIDE_ZERO;
       rt_inverse_s15 <= UST_WIDE_ZERO;
     end else begin
-      rt_ratio_s15 <= adjusted(rt_scaled, rt_k_pipe[12]);
+      rt_ratio_s15   <= adjusted(rt_scaled, rt_k_pipe[12]);
       rt_inverse_s15 <= adjusted(rt_root_pipe[2], -rt_kx_pipe[12]);
     end
   end
 
-  assign ratio = rt_ratio_s15;
+  assign ratio   = rt_ratio_s15;
   assign inverse = rt_inverse_s15;
 
 endmodule

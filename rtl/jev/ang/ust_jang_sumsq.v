@@ -4,9 +4,7 @@ module ust_jang_sumsq (
     gamma,
     e,
     d_norm,
-    gamma_norm,
-    d_square,
-    d_exp
+    gamma_norm
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -35,8 +33,6 @@ module ust_jang_sumsq (
   output [UST_WIDE_W-1:0] e;
   output [UST_WIDE_W-1:0] d_norm;
   output [UST_CWIDE_W-1:0] gamma_norm;
-  output [PROD_W-1:0] d_square;
-  output [UST_XEXP_W-1:0] d_exp;
 
   integer stage;
 
@@ -51,8 +47,7 @@ module ust_jang_sumsq (
       {2'b00, ss_gr_wexp} + REBIAS;
   wire [UST_XEXP_W-1:0] ss_gi_exp = (ss_gi_wexp == EXP_ZERO) ? XEXP_ZERO :
       {2'b00, ss_gi_wexp} + REBIAS;
-  wire [MANT_W-1:0] ss_d_mant = (ss_d_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
-      {1'b1, d[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] ss_d_mant = (ss_d_exp == XEXP_ZERO) ? {MANT_W{1'b0}} : {1'b1, d[EXP_LSB-1:0]};
   wire [MANT_W-1:0] ss_gr_mant = (ss_gr_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
       {1'b1, ss_gr[EXP_LSB-1:0]};
   wire [MANT_W-1:0] ss_gi_mant = (ss_gi_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
@@ -97,43 +92,43 @@ module ust_jang_sumsq (
     end
   endfunction
 
-  // stage 1: partial products and scale
-  wire [PROD_W-1:0] ss_d_sq;
-  wire [PROD_W-1:0] ss_gr_sq;
-  wire [PROD_W-1:0] ss_gi_sq;
+  // stages 1 and 2: squares, shifted into the fixed-point sum with 2^-28 at the lsb
+  // the sum lies below 36, so the top bits of every term are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] ss_d_term;
+  wire [PROD_W-1:0] ss_gr_term;
+  wire [PROD_W-1:0] ss_gi_term;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ust_jang_mant_mul u_d_sq (
-      .clk(clk),
-      .a  (ss_d_mant),
-      .b  (ss_d_mant),
-      .p  (ss_d_sq)
+      .clk  (clk),
+      .a    (ss_d_mant),
+      .b    (ss_d_mant),
+      .shift(square_shift(ss_d_rel, 6'd18)),
+      .p    (ss_d_term)
   );
 
   ust_jang_mant_mul u_gr_sq (
-      .clk(clk),
-      .a  (ss_gr_mant),
-      .b  (ss_gr_mant),
-      .p  (ss_gr_sq)
+      .clk  (clk),
+      .a    (ss_gr_mant),
+      .b    (ss_gr_mant),
+      .shift(square_shift(ss_gr_rel, 6'd16)),
+      .p    (ss_gr_term)
   );
 
   ust_jang_mant_mul u_gi_sq (
-      .clk(clk),
-      .a  (ss_gi_mant),
-      .b  (ss_gi_mant),
-      .p  (ss_gi_sq)
+      .clk  (clk),
+      .a    (ss_gi_mant),
+      .b    (ss_gi_mant),
+      .shift(square_shift(ss_gi_rel, 6'd16)),
+      .p    (ss_gi_term)
   );
 
-  reg [SHIFT_W-1:0] ss_d_shift_s1;
-  reg [SHIFT_W-1:0] ss_gr_shift_s1;
-  reg [SHIFT_W-1:0] ss_gi_shift_s1;
+  // scaled operands
   reg [UST_WIDE_W-1:0] ss_d_norm_pipe[0:3];
   reg [UST_CWIDE_W-1:0] ss_gamma_norm_pipe[0:3];
-  reg [UST_XEXP_W-1:0] ss_d_exp_s1;
 
   always @(posedge clk) begin
-    ss_d_shift_s1 <= square_shift(ss_d_rel, 6'd18);
-    ss_gr_shift_s1 <= square_shift(ss_gr_rel, 6'd16);
-    ss_gi_shift_s1 <= square_shift(ss_gi_rel, 6'd16);
     ss_d_norm_pipe[0] <= scaled(d[XSIGN_BIT], ss_d_exp, d[EXP_LSB-1:0], ss_d_rel);
     ss_gamma_norm_pipe[0] <= {
       scaled(ss_gi[SIGN_BIT], ss_gi_exp, ss_gi[EXP_LSB-1:0], ss_gi_rel),
@@ -143,29 +138,9 @@ module ust_jang_sumsq (
       ss_d_norm_pipe[stage] <= ss_d_norm_pipe[stage-1];
       ss_gamma_norm_pipe[stage] <= ss_gamma_norm_pipe[stage-1];
     end
-    ss_d_exp_s1 <= ss_d_exp;
   end
 
-  // stage 2: squares
-  reg [SHIFT_W-1:0] ss_d_shift_s2;
-  reg [SHIFT_W-1:0] ss_gr_shift_s2;
-  reg [SHIFT_W-1:0] ss_gi_shift_s2;
-  reg [UST_XEXP_W-1:0] ss_d_exp_s2;
-
-  always @(posedge clk) begin
-    ss_d_shift_s2 <= ss_d_shift_s1;
-    ss_gr_shift_s2 <= ss_gr_shift_s1;
-    ss_gi_shift_s2 <= ss_gi_shift_s1;
-    ss_d_exp_s2 <= ss_d_exp_s1;
-  end
-
-  // stage 3: d^2 + 4 |gamma|^2 in fixed point, truncated below 2^-28
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] ss_d_term = ss_d_sq >> ss_d_shift_s2;
-  wire [PROD_W-1:0] ss_gr_term = ss_gr_sq >> ss_gr_shift_s2;
-  wire [PROD_W-1:0] ss_gi_term = ss_gi_sq >> ss_gi_shift_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // stage 3: d^2 + 4 |gamma|^2, truncated below 2^-28
   reg [SUM_W-1:0] ss_sum_s3;
 
   always @(posedge clk) begin
@@ -209,7 +184,5 @@ module ust_jang_sumsq (
   assign e = ss_e_s4;
   assign d_norm = ss_d_norm_pipe[3];
   assign gamma_norm = ss_gamma_norm_pipe[3];
-  assign d_square = ss_d_sq;
-  assign d_exp = ss_d_exp_s2;
 
 endmodule

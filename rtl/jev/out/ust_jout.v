@@ -92,10 +92,10 @@ module ust_jout (
   end
 
   always @(posedge clk) begin
-    out_col_s1 <= jang_sig_col;
+    out_col_s1   <= jang_sig_col;
     out_sigma_s1 <= jang_sig_sigma;
-    out_inv_s1 <= jang_sig_inv;
-    out_part_s1 <= out_maxpart[jang_sig_col];
+    out_inv_s1   <= jang_sig_inv;
+    out_part_s1  <= out_maxpart[jang_sig_col];
   end
 
   // only the exponent of the scaled part is kept
@@ -124,13 +124,13 @@ module ust_jout (
   end
 
   always @(posedge clk) begin
-    out_col_pipe[0] <= out_col_s1;
+    out_col_pipe[0]   <= out_col_s1;
     out_sigma_pipe[0] <= out_sigma_s1;
-    out_inv_pipe[0] <= out_inv_s1;
+    out_inv_pipe[0]   <= out_inv_s1;
     for (stage = 1; stage < UST_MUL_LAT; stage = stage + 1) begin
-      out_col_pipe[stage] <= out_col_pipe[stage-1];
+      out_col_pipe[stage]   <= out_col_pipe[stage-1];
       out_sigma_pipe[stage] <= out_sigma_pipe[stage-1];
-      out_inv_pipe[stage] <= out_inv_pipe[stage-1];
+      out_inv_pipe[stage]   <= out_inv_pipe[stage-1];
     end
   end
 
@@ -186,8 +186,34 @@ module ust_jout (
       .done      (out_sums_done)
   );
 
+  // after the sums: S_M is registered (1), f S_M is one rounded product (3), the counts below
+  // it are registered (1) and give B_out (1); S_M^2 and its root (13) run beside them, and the
+  // fraction takes its product (3) once both are ready
+  localparam AT_TOTAL = 1;
+  localparam AT_TARGET = AT_TOTAL + UST_MUL_LAT;
+  localparam AT_BOUT = AT_TARGET + 2;
+  localparam AT_ROOT = AT_TOTAL + UST_MUL_LAT + UST_RSQRT_LAT;
+  localparam AT_FRACTION = AT_ROOT + UST_MUL_LAT;
+
+  reg [AT_FRACTION-1:0] out_event;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_event <= {AT_FRACTION{1'b0}};
+    end else if (jctl_run_start) begin
+      out_event <= {AT_FRACTION{1'b0}};
+    end else begin
+      out_event <= {out_event[AT_FRACTION-2:0], out_sums_done};
+    end
+  end
+
   // the beam rule: f S_M as one rounded product, then the first b with S_b >= f S_M
-  wire [UST_WIDE_W-1:0] out_total = out_sums[UST_WIDE_W*(jctl_job_m-1'b1)+:UST_WIDE_W];
+  reg [UST_WIDE_W-1:0] out_total;
+
+  always @(posedge clk) begin
+    out_total <= out_sums[UST_WIDE_W*(jctl_job_m-1'b1)+:UST_WIDE_W];
+  end
+
   wire [UST_WIDE_W-1:0] out_target;
 
   ust_fp_mul u_target (
@@ -197,27 +223,14 @@ module ust_jout (
       .y  (out_target)
   );
 
-  reg [UST_MUL_LAT:0] out_beam_pipe;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_beam_pipe <= {(UST_MUL_LAT + 1) {1'b0}};
-    end else if (jctl_run_start) begin
-      out_beam_pipe <= {(UST_MUL_LAT + 1) {1'b0}};
-    end else begin
-      out_beam_pipe <= {out_beam_pipe[UST_MUL_LAT-1:0], out_sums_done};
-    end
-  end
-
   // the prefix sums never fall, so the first b that reaches the target is one more than the
   // number of b up to B_max that stay below it
   reg [COLS-1:0] out_below;
   integer b;
 
-  always @(*) begin
+  always @(posedge clk) begin
     for (b = 0; b < COLS; b = b + 1) begin
-      out_below[b] = (b < jctl_job_bmax) &&
-          (out_sums[UST_WIDE_W*b+:UST_WIDE_W] < out_target);
+      out_below[b] <= (b < jctl_job_bmax) && (out_sums[UST_WIDE_W*b+:UST_WIDE_W] < out_target);
     end
   end
 
@@ -240,7 +253,7 @@ module ust_jout (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_bout <= {UST_JEV_DIM_W{1'b0}};
-    end else if (out_beam_pipe[UST_MUL_LAT-1]) begin
+    end else if (out_event[AT_BOUT-1]) begin
       out_bout <= out_rule_off ? jctl_job_bmax : out_bout_rule;
     end
   end
@@ -266,14 +279,20 @@ module ust_jout (
       .y  (out_total_rsqrt)
   );
 
+  // S_B is at least S_M / 64, so the scaled S_B neither flushes nor saturates; it is ready two
+  // cycles after B_out, long before the root
   /* verilator lint_off UNUSEDSIGNAL */
   wire [UST_WIDE_W-1:0] out_part_sum = out_sums[UST_WIDE_W*(out_bout-1'b1)+:UST_WIDE_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [UST_EXP_W-1:0] out_part_exp_scaled = out_part_sum[SIGN_BIT-1:EXP_LSB] + EXP_ONE -
       out_total_exp;
-  // S_B is at least S_M / 64, so the scaled S_B neither flushes nor saturates
-  wire [UST_WIDE_W-1:0] out_part_scaled = (out_part_sum[SIGN_BIT-1:EXP_LSB] == EXP_ZERO) ?
-      UST_WIDE_ZERO : {1'b0, out_part_exp_scaled, out_part_sum[EXP_LSB-1:0]};
+
+  reg [UST_WIDE_W-1:0] out_part_scaled;
+
+  always @(posedge clk) begin
+    out_part_scaled <= (out_part_sum[SIGN_BIT-1:EXP_LSB] == EXP_ZERO) ? UST_WIDE_ZERO :
+        {1'b0, out_part_exp_scaled, out_part_sum[EXP_LSB-1:0]};
+  end
 
   wire [UST_WIDE_W-1:0] out_fraction_raw;
 
@@ -283,23 +302,6 @@ module ust_jout (
       .b  (out_total_rsqrt),
       .y  (out_fraction_raw)
   );
-
-  // sequence: the square and root start when the sums are done; the product is taken once
-  // B_out and the root are both ready
-  localparam ROOT_LAT = UST_MUL_LAT + UST_RSQRT_LAT;
-  localparam FRACTION_LAT = ROOT_LAT + UST_MUL_LAT;
-
-  reg [FRACTION_LAT:0] out_fraction_pipe;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_fraction_pipe <= {(FRACTION_LAT + 1) {1'b0}};
-    end else if (jctl_run_start) begin
-      out_fraction_pipe <= {(FRACTION_LAT + 1) {1'b0}};
-    end else begin
-      out_fraction_pipe <= {out_fraction_pipe[FRACTION_LAT-1:0], out_sums_done};
-    end
-  end
 
   // results, held until the next run
   reg out_done;
@@ -312,15 +314,15 @@ module ust_jout (
       out_done <= 1'b0;
       out_rank_deficient <= 1'b0;
     end else begin
-      out_done <= out_fraction_pipe[FRACTION_LAT-1] && !jctl_run_start;
-      if (out_fraction_pipe[FRACTION_LAT-1]) begin
+      out_done <= out_event[AT_FRACTION-1] && !jctl_run_start;
+      if (out_event[AT_FRACTION-1]) begin
         out_rank_deficient <= (out_sigma_list[UST_WIDE_W*(out_bout-1'b1)+:UST_WIDE_W] == UST_WIDE_ZERO);
       end
     end
   end
 
   always @(posedge clk) begin
-    if (out_fraction_pipe[FRACTION_LAT-1]) begin
+    if (out_event[AT_FRACTION-1]) begin
       out_fraction <= out_total_zero ? UST_WIDE_ZERO : out_fraction_raw;
       for (k = 0; k < COLS; k = k + 1) begin
         out_vexp_emitted[UST_BF_EXP_W*k+:UST_BF_EXP_W] <= (k < out_bout) ?

@@ -49,8 +49,8 @@ module ust_jout_acc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_fetch <= 1'b0;
-      acc_index <= {UST_JEV_DIM_W{1'b0}};
+      acc_fetch   <= 1'b0;
+      acc_index   <= {UST_JEV_DIM_W{1'b0}};
       acc_valid_f <= 1'b0;
     end else begin
       if (start) begin
@@ -66,13 +66,15 @@ module ust_jout_acc (
 
   always @(posedge clk) begin
     acc_first_f <= (acc_index == 0);
-    acc_last_f <= acc_fetch_last;
-    acc_slot_f <= acc_index[UST_JEV_COL_W-1:0];
+    acc_last_f  <= acc_fetch_last;
+    acc_slot_f  <= acc_index[UST_JEV_COL_W-1:0];
     acc_sigma_f <= sigma_list[UST_WIDE_W*acc_index[UST_JEV_COL_W-1:0]+:UST_WIDE_W-1];
   end
 
   // align
   reg [UST_EXP_W-1:0] acc_sum_exp;
+  reg [UST_EXP_W-1:0] acc_sum_exp1;
+  reg [UST_EXP_W-1:0] acc_sum_exp2;
   reg [UST_WIDE_FRAC_W-1:0] acc_sum_frac;
   reg acc_bump;
 
@@ -92,7 +94,7 @@ module ust_jout_acc (
     reg [2*ALIGN_W-1:0] wide;
     begin
       shift = base - value[SIGN_BIT-1:EXP_LSB] + {{(UST_EXP_W - 1) {1'b0}}, extra};
-      wide = {1'b1, value[EXP_LSB-1:0], {EXTRA_W{1'b0}}, {ALIGN_W{1'b0}}} >> shift[SHIFT_W-1:0];
+      wide  = {1'b1, value[EXP_LSB-1:0], {EXTRA_W{1'b0}}, {ALIGN_W{1'b0}}} >> shift[SHIFT_W-1:0];
       if (value[SIGN_BIT-1:EXP_LSB] == EXP_ZERO) begin
         aligned = {ALIGN_W{1'b0}};
       end else if (shift >= FAR_SHIFT) begin
@@ -123,44 +125,81 @@ module ust_jout_acc (
     acc_aligned1_p <= aligned(acc_sigma_f, acc_base, 1'b1);
   end
 
-  // add and round
+  // add and round; the sum and both rounded sums are formed at once, so the loop holds one add
+  // and a select
+  localparam TOTAL_W = ALIGN_W + 2;
+  localparam [TOTAL_W-1:0] ROUND_LOW = 1 << EXTRA_W;
+  localparam [TOTAL_W-1:0] ROUND_HIGH = 1 << (EXTRA_W + 1);
+
   wire [ALIGN_W-1:0] acc_addend = acc_bump ? acc_aligned1_p : acc_aligned0_p;
-  wire [ALIGN_W:0] acc_total = {2'b01, acc_sum_frac, {EXTRA_W{1'b0}}} + {1'b0, acc_addend};
+  wire [TOTAL_W-1:0] acc_augend = {3'b001, acc_sum_frac, {EXTRA_W{1'b0}}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TOTAL_W-1:0] acc_total = acc_augend + {2'b00, acc_addend};
+  wire [TOTAL_W-1:0] acc_total_low = acc_augend + {2'b00, acc_addend} + ROUND_LOW;
+  wire [TOTAL_W-1:0] acc_total_high = acc_augend + {2'b00, acc_addend} + ROUND_HIGH;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire acc_carry = acc_total[ALIGN_W];
-  wire [MANT_W-1:0] acc_mant = acc_carry ? acc_total[ALIGN_W:EXTRA_W+1] :
-      acc_total[ALIGN_W-1:EXTRA_W];
-  wire acc_guard = acc_carry ? acc_total[EXTRA_W] : acc_total[EXTRA_W-1];
-  wire acc_sticky = acc_carry ? |acc_total[EXTRA_W-1:0] : |acc_total[EXTRA_W-2:0];
-  wire [MANT_W:0] acc_mant_rnd = {1'b0, acc_mant} +
-      {{MANT_W{1'b0}}, acc_guard & (acc_sticky | acc_mant[0])};
-  wire [UST_EXP_W-1:0] acc_exp_new = acc_sum_exp + {{(UST_EXP_W - 1) {1'b0}}, acc_carry} +
-      {{(UST_EXP_W - 1) {1'b0}}, acc_mant_rnd[MANT_W]};
+  wire acc_round_high = acc_total[EXTRA_W] & (|acc_total[EXTRA_W-1:0] | acc_total[EXTRA_W+1]);
+  wire acc_round_low = acc_total[EXTRA_W-1] & (|acc_total[EXTRA_W-2:0] | acc_total[EXTRA_W]);
+  // without a carry, rounding up can still reach 2 (the low rounded sum carries)
+  wire acc_low_over = acc_round_low & acc_total_low[ALIGN_W];
+
+  // the sum at most doubles, so the carry and the rounding overflow never come together, and
+  // the new exponent is one of two held values
+  wire acc_up = acc_carry | acc_low_over;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [UST_WIDE_FRAC_W-1:0] acc_frac_new = acc_carry ?
+      (acc_round_high ? acc_total_high[ALIGN_W-1:EXTRA_W+1] : acc_total[ALIGN_W-1:EXTRA_W+1]) :
+      acc_low_over ? acc_total_low[ALIGN_W-1:EXTRA_W+1] :
+      acc_round_low ? acc_total_low[ALIGN_W-2:EXTRA_W] : acc_total[ALIGN_W-2:EXTRA_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire acc_sum_zero = (acc_sum_exp == EXP_ZERO);
 
+  reg acc_written;
+  reg acc_last_s;
+  reg [UST_JEV_COL_W-1:0] acc_slot_s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_written <= 1'b0;
+    end else begin
+      acc_written <= acc_valid_p;
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_bump   <= 1'b0;
+    acc_last_s <= acc_last_p;
+    acc_slot_s <= acc_slot_p;
+    if (acc_valid_p && acc_first_p) begin
+      acc_sum_exp  <= acc_sigma_p[SIGN_BIT-1:EXP_LSB];
+      acc_sum_exp1 <= acc_sigma_p[SIGN_BIT-1:EXP_LSB] + 1'b1;
+      acc_sum_exp2 <= acc_sigma_p[SIGN_BIT-1:EXP_LSB] + {{(UST_EXP_W - 2) {1'b0}}, 2'd2};
+      acc_sum_frac <= acc_sigma_p[EXP_LSB-1:0];
+    end else if (acc_valid_p && !acc_sum_zero) begin
+      acc_sum_exp <= acc_up ? acc_sum_exp1 : acc_sum_exp;
+      acc_sum_exp1 <= acc_up ? acc_sum_exp2 : acc_sum_exp1;
+      acc_sum_exp2 <= acc_up ? acc_sum_exp2 + 1'b1 : acc_sum_exp2;
+      acc_sum_frac <= acc_frac_new;
+      acc_bump <= acc_up;
+    end
+  end
+
+  // each sum is stored a cycle after it forms, off the loop
   reg [UST_WIDE_W-1:0] acc_sums[0:ENTRIES-1];
   reg acc_done;
+
+  always @(posedge clk) begin
+    if (acc_written) begin
+      acc_sums[acc_slot_s] <= {1'b0, acc_sum_exp, acc_sum_frac};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_done <= 1'b0;
     end else begin
-      acc_done <= acc_valid_p && acc_last_p;
-    end
-  end
-
-  always @(posedge clk) begin
-    acc_bump <= 1'b0;
-    if (acc_valid_p && acc_first_p) begin
-      acc_sum_exp <= acc_sigma_p[SIGN_BIT-1:EXP_LSB];
-      acc_sum_frac <= acc_sigma_p[EXP_LSB-1:0];
-      acc_sums[acc_slot_p] <= {1'b0, acc_sigma_p};
-    end else if (acc_valid_p && !acc_sum_zero) begin
-      acc_sum_exp <= acc_exp_new;
-      acc_sum_frac <= acc_mant_rnd[UST_WIDE_FRAC_W-1:0];
-      acc_bump <= (acc_exp_new != acc_sum_exp);
-      acc_sums[acc_slot_p] <= {1'b0, acc_exp_new, acc_mant_rnd[UST_WIDE_FRAC_W-1:0]};
-    end else if (acc_valid_p) begin
-      acc_sums[acc_slot_p] <= UST_WIDE_ZERO;
+      acc_done <= acc_written && acc_last_s;
     end
   end
 

@@ -62,24 +62,24 @@ module ust_jout_sort (
       assign sort_beats[i] = sort_empty || (insert_sigma > sort_sigma[i]) ||
           (insert_sigma == sort_sigma[i] && insert_col < sort_col[i]);
 
-      wire sort_take_new = sort_beats[i] && (i == 0 || !sort_beats[(i>0)?i-1:0]);
+      wire sort_take_new = sort_beats[i] && (i == 0 || !sort_beats[(i>0)?i-1 : 0]);
 
       always @(posedge clk) begin
         if (clear) begin
           sort_sigma[i] <= {MAG_W{1'b0}};
-          sort_inv[i] <= UST_WIDE_ZERO;
-          sort_col[i] <= {UST_JEV_COL_W{1'b0}};
-          sort_vexp[i] <= {UST_BF_EXP_W{1'b0}};
+          sort_inv[i]   <= UST_WIDE_ZERO;
+          sort_col[i]   <= {UST_JEV_COL_W{1'b0}};
+          sort_vexp[i]  <= {UST_BF_EXP_W{1'b0}};
         end else if (insert_valid && sort_take_new) begin
           sort_sigma[i] <= insert_sigma;
-          sort_inv[i] <= insert_inv;
-          sort_col[i] <= insert_col;
-          sort_vexp[i] <= insert_vexp;
+          sort_inv[i]   <= insert_inv;
+          sort_col[i]   <= insert_col;
+          sort_vexp[i]  <= insert_vexp;
         end else if (insert_valid && sort_beats[i] && i > 0) begin
-          sort_sigma[i] <= sort_sigma[(i>0)?i-1:0];
-          sort_inv[i] <= sort_inv[(i>0)?i-1:0];
-          sort_col[i] <= sort_col[(i>0)?i-1:0];
-          sort_vexp[i] <= sort_vexp[(i>0)?i-1:0];
+          sort_sigma[i] <= sort_sigma[(i>0)?i-1 : 0];
+          sort_inv[i]   <= sort_inv[(i>0)?i-1 : 0];
+          sort_col[i]   <= sort_col[(i>0)?i-1 : 0];
+          sort_vexp[i]  <= sort_vexp[(i>0)?i-1 : 0];
         end
       end
 
