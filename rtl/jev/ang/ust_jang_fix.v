@@ -114,13 +114,13 @@ module ust_jang_fix (
   generate
     for (g = 0; g < PARTS; g = g + 1) begin : g_part
       wire [UST_EXP_W-1:0] fx_exp = fx_in[g][SIGN_BIT-1:EXP_LSB];
-      wire [MANT_W-1:0] fx_mant = (fx_exp == EXP_ZERO) ? {MANT_W{1'b0}} :
-          {1'b1, fx_in[g][EXP_LSB-1:0]};
+      wire [MANT_W-1:0] fx_mant = {1'b1, fx_in[g][EXP_LSB-1:0]};
 
       // stages 1 and 2: the square; v^2 = m^2 2^(2E - 300), so its fixed-point value is
       // m^2 >> (266 - 2E)
       wire signed [CALC_W-1:0] fx_shift = SHIFT_BASE - $signed({1'b0, fx_exp, 1'b0});
-      wire [SHIFT_W-1:0] fx_shift_used = (fx_shift > $signed(
+      // a zero part is shifted out of the sum rather than masked ahead of the multiplier
+      wire [SHIFT_W-1:0] fx_shift_used = (fx_exp == EXP_ZERO || fx_shift > $signed(
           {4'd0, SHIFT_OUT}
       )) ? SHIFT_OUT : fx_shift[SHIFT_W-1:0];
 

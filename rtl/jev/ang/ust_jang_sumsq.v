@@ -47,11 +47,9 @@ module ust_jang_sumsq (
       {2'b00, ss_gr_wexp} + REBIAS;
   wire [UST_XEXP_W-1:0] ss_gi_exp = (ss_gi_wexp == EXP_ZERO) ? XEXP_ZERO :
       {2'b00, ss_gi_wexp} + REBIAS;
-  wire [MANT_W-1:0] ss_d_mant = (ss_d_exp == XEXP_ZERO) ? {MANT_W{1'b0}} : {1'b1, d[EXP_LSB-1:0]};
-  wire [MANT_W-1:0] ss_gr_mant = (ss_gr_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
-      {1'b1, ss_gr[EXP_LSB-1:0]};
-  wire [MANT_W-1:0] ss_gi_mant = (ss_gi_exp == XEXP_ZERO) ? {MANT_W{1'b0}} :
-      {1'b1, ss_gi[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] ss_d_mant = {1'b1, d[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] ss_gr_mant = {1'b1, ss_gr[EXP_LSB-1:0]};
+  wire [MANT_W-1:0] ss_gi_mant = {1'b1, ss_gi[EXP_LSB-1:0]};
 
   // common scale: the largest of d, Re gamma and Im gamma is brought to [1, 2)
   wire [UST_XEXP_W-1:0] ss_max_dg = (ss_d_exp >= ss_gr_exp) ? ss_d_exp : ss_gr_exp;
@@ -80,11 +78,13 @@ module ust_jang_sumsq (
   endfunction
 
   // right shift of a square into the fixed-point sum, 2^-28 at the lsb
+  // a zero operand is shifted out of the sum rather than masked ahead of the multiplier
   function [SHIFT_W-1:0] square_shift;
+    input zero;
     input [UST_XEXP_W-1:0] rel;
     input [SHIFT_W-1:0] base;
     begin
-      if (rel > 10'd22) begin
+      if (zero || rel > 10'd22) begin
         square_shift = SHIFT_OUT;
       end else begin
         square_shift = base + {rel[SHIFT_W-2:0], 1'b0};
@@ -104,7 +104,7 @@ module ust_jang_sumsq (
       .clk  (clk),
       .a    (ss_d_mant),
       .b    (ss_d_mant),
-      .shift(square_shift(ss_d_rel, 6'd18)),
+      .shift(square_shift(ss_d_exp == XEXP_ZERO, ss_d_rel, 6'd18)),
       .p    (ss_d_term)
   );
 
@@ -112,7 +112,7 @@ module ust_jang_sumsq (
       .clk  (clk),
       .a    (ss_gr_mant),
       .b    (ss_gr_mant),
-      .shift(square_shift(ss_gr_rel, 6'd16)),
+      .shift(square_shift(ss_gr_exp == XEXP_ZERO, ss_gr_rel, 6'd16)),
       .p    (ss_gr_term)
   );
 
@@ -120,7 +120,7 @@ module ust_jang_sumsq (
       .clk  (clk),
       .a    (ss_gi_mant),
       .b    (ss_gi_mant),
-      .shift(square_shift(ss_gi_rel, 6'd16)),
+      .shift(square_shift(ss_gi_exp == XEXP_ZERO, ss_gi_rel, 6'd16)),
       .p    (ss_gi_term)
   );
 
