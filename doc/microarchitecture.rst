@@ -1218,7 +1218,10 @@ nothing cancels. The two reciprocal square roots and their inputs are formed as 
 
 The last stage brings c^2 + \|s\|^2 to one. It forms delta = c^2 + \|s\|^2 - 1 exactly from the
 mantissa squares (fixed point, 2^-34 at the lsb) and replaces each of c, Re(s) and Im(s) by
-v (1 - delta / 2), formed in fixed point with eight guard bits and rounded once. The neglected
+v (1 - delta / 2), formed in fixed point with eight guard bits and rounded once. To keep each
+stage short, every square is shifted into place inside its multiplier, and delta is summed in
+two parts: its low 17 bits, which the correction uses, and the bits above them, which only
+decide whether delta is in range. The neglected
 term is 3 delta^2 / 8, far below an ulp. A delta of 2^-18 or more cannot come from the chain and
 is left uncorrected. The same stage applies the identity, the rule that sets c to one, and the
 sign of d.
@@ -1267,9 +1270,9 @@ The threshold test and the rule for c run beside the chain (``ust_jang_gate``). 
 alpha beta are products at the extended range, so none of them flushes or saturates. The test
 compares \|gamma\|^2 with the exact product of the rounded tau^2 and alpha beta, and the rule
 compares 2^26 \|gamma\|^2 with the exact square of d, both on the mantissas. Both are ready at cycle
-8. The ratio \|gamma\| / sqrt(alpha beta) is formed as X rsqrt(X Y) 2^(kx - ky), where \|gamma\|^2 =
+9. The ratio \|gamma\| / sqrt(alpha beta) is formed as X rsqrt(X Y) 2^(kx - ky), where \|gamma\|^2 =
 X 2^(2 kx) and alpha beta = Y 2^(2 ky) with X and Y in [1, 4), so neither the product nor the
-root leaves the wide range (``ust_jang_ratio``, ready at cycle 22). A norm request enters the same
+root leaves the wide range (``ust_jang_ratio``, ready at cycle 23). A norm request enters the same
 path with X from alpha and Y = 1, which gives sigma = X rsqrt(X) 2^kx and
 1/sigma = rsqrt(X) 2^-kx.
 
@@ -1288,10 +1291,10 @@ and on a copy with the correction switched off:
      - 1.39 x 2^-24
    * - mean of c^2 + \|s\|^2 - 1, special pairs
      - -0.119 x 2^-24
-     - -0.013 x 2^-24
+     - -0.012 x 2^-24
    * - relative drift of the Frobenius norm over the chain
      - 2^-21.8
-     - 2^-27.0
+     - 2^-24.3
 
 Without the stage the largest error is 0.87 of the bound of 2^-22, and an error analysis of the
 chain (two reciprocal square roots within 2 ulp and seven roundings) allows more than the bound.
@@ -1309,29 +1312,27 @@ entries that the new column beats move down by one, so the list is in rank order
 insertion and ranking ends with the last one. The list itself drives ``jout_eig``, ``jout_inv``
 and ``jout_order``. It is cleared at ``jctl_run_start``, and columns at or above M are ignored.
 
-The prefix sums S_b start five cycles after ``jseq_rank_start`` and take one entry a cycle. The
-list falls, so each sigma is at most the sum it joins and the sum's exponent grows by at most one
-a step. Each sigma is aligned one cycle ahead to the sum's exponent of that cycle and to one more,
-and the add picks the alignment that the previous step left. The loop is an add and a rounding,
-one cycle, and every S_b is stored. Then f S_M is one rounded product, B_out is one more than the
-number of b up to B_max with S_b below it (the sums never fall), capped at B_max, and B_out is
-B_max when f is zero. The fraction is S_B rsqrt(S_M^2) on both sums scaled so that S_M lies in
-[1, 2), within 2.7 ulp by its rounding steps. ``jout_rank_deficient`` is set when the sigma of
-rank B_out - 1 is zero, and ``jout_vexp`` keeps the exponent bytes of ranks below B_out.
+The prefix sums S_b start five cycles after ``jseq_rank_start`` and take one entry a cycle. The list
+falls, so each sigma is at most the sum it joins and the sum's exponent grows by at most one a step.
+Each sigma is aligned one cycle ahead to the sum's exponent of that cycle and to one more, and the
+add picks the alignment that the previous step left. The sum and both of its rounded values are
+formed at once, and the exponent is picked from held values, so the loop is one add and a select.
+Every S_b is stored a cycle after it forms. Then f S_M is one rounded product, B_out is one more
+than the number of b up to B_max with S_b below it (the sums never fall), capped at B_max, and B_out
+is B_max when f is zero. The fraction is S_B rsqrt(S_M^2) on both sums scaled so that S_M lies in
+[1, 2). The error bounds of the square, the root and the product add up to about 2.7 ulp.
+``jout_rank_deficient`` is set when the sigma of rank B_out - 1 is zero, and ``jout_vexp`` keeps the
+exponent bytes of ranks below B_out.
 
-.. list-table:: Result timing at M = 64
+.. list-table:: Result timing
    :header-rows: 1
 
    * - step
      - cycles
    * - last sigma to the end of ranking
      - 5
-   * - prefix sums
-     - M + 3
-   * - f S_M, B_out, S_M^2, rsqrt, fraction
-     - 17
    * - ``jseq_rank_start`` to ``jout_done``
-     - M + 24, 88 at M = 64
+     - M + 26, of which the prefix sums take M and f S_M, B_out and the fraction 17
 
 With the norm pass at two cycles a column and the 34 cycles of ``ust_jang``, the norms, ranking
-and beam rule take about 128 + 34 + 88 = 250 cycles at M = 64.
+and beam rule take about 128 + 34 + 90 = 252 cycles at M = 64.
