@@ -377,6 +377,7 @@ async def test_special_pairs(dut):
             gram = (request[3], request[4], (request[5], request[6]))
             checker.check(request, result, tau, gram)
     checker.finish("special pairs")
+    assert abs(checker.mean()) <= MEAN_BOUND, f"mean {checker.mean():.3g} beyond 2^-25"
     assert checker.worst_residual <= RESIDUAL_BOUND, f"residual {checker.worst_residual:.3g}"
 
 
