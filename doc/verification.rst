@@ -818,3 +818,87 @@ clean clone on commits b8af6af and 8ec7c18, and ``make synth`` and ``make accura
 their end on b8af6af, with the two missed targets listed in the README's known issues.
 ``make pnr`` passed on commit 58fca9e, whose RTL, constraints, layout scripts and gate-level tests
 are those of the release.
+
+Jacobi engine unit tests
+------------------------
+
+``make test-jang`` runs the testbench of the rotation unit ``ust_jang`` (``dv/unit/jang``), with
+its bound checker. Expected values come from ``jang_ref.py``, which evaluates the threshold test,
+the rule that sets c to one and the norm of c and s in exact fractions, and the exact rotation in
+float64. Nothing in it reads the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases and checks
+   * - ``test_random_rotations``
+     - 4,500 column pairs of 2 to 16 complex elements at tau = 0, 2^-16 and 2^-8, with norms up
+       to 2^40 apart and a fifth of the pairs nearly orthogonal. The apply flag against the
+       threshold test, c = 1 exactly under the tiny-rotation rule and never outside it, c and s
+       within 2^-21 of the exact rotation, \|c^2 + \|s\|^2 - 1\| within 2^-22 and its mean within
+       2^-25, the ratio within 2^-20, and the off-diagonal a_p'^H a_q' of the rotated pair, formed
+       in fractions from the exact Gram entries, within 2^-20 of sqrt(alpha beta)
+   * - ``test_special_pairs``
+     - d = 0, gamma = 0, a zero alpha or beta beside a small gamma, norms near 2^-126 and near 64,
+       d = 0 with gamma far below the norms, pad pairs, both sides of the tiny-rotation boundary
+       and both sides of the threshold boundary (thresholds within 3 ulp of it); the same checks
+   * - ``test_norms``
+     - sigma and 1/sigma within 2 ulp over the whole exponent range, at powers of two and their
+       neighbours, and both zero for a zero alpha
+   * - ``test_mixed_order``
+     - rotation and norm requests interleaved with idle cycles: one result per request, in
+       request order, after one fixed latency
+   * - ``test_reset_in_flight``
+     - a reset with requests in flight drops them, and requests right after it are answered
+   * - ``test_chained_rotations``
+     - 10^4 rotations at tau = 0 of a 32-column Hermitian matrix with a 40 dB spread, in the
+       specification's ordering, the columns rotated in float32 with every product and sum
+       rounded as the lanes round them. The Frobenius norm must drift by at most 2^-16 and the
+       singular values and final column norms by at most 2^-14 sigma_max
+
+Measured on the present design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - bound
+     - measured
+   * - latency
+     - fixed
+     - 34 cycles
+   * - largest \|c^2 + \|s\|^2 - 1\|
+     - 2^-22 (4 x 2^-24)
+     - 1.39 x 2^-24 (random), 1.37 x 2^-24 (special)
+   * - mean of c^2 + \|s\|^2 - 1
+     - 2^-25 (0.5 x 2^-24)
+     - +0.001 x 2^-24 (random), -0.012 x 2^-24 (special)
+   * - c and s against the exact rotation
+     - 2^-21
+     - 1.49 x 2^-24
+   * - ratio
+     - 2^-20
+     - 1.67 x 2^-24
+   * - off-diagonal after rotation, relative to sqrt(alpha beta)
+     - 2^-20
+     - 1.8e-7
+   * - sigma, 1/sigma
+     - 2 ulp
+     - 1.40 ulp, 0.57 ulp
+   * - chained test: Frobenius norm, singular values
+     - 2^-16, 2^-14 sigma_max
+     - 2^-24.3, 2^-23.2 sigma_max
+
+The checker ``dv/checkers/jang`` asserts that results come back in request order, exactly one
+per request and within 64 cycles, that no cycle carries both a rotation and a norm request (or
+result), and that a rotation that is not applied is exactly the identity. A copy of the design
+with the pair index taken one stage early made its order assertion fail.
+
+``ust_jout`` has no testbench of its own. Its checker ``dv/checkers/jout`` asserts at
+``jout_done`` that ``jout_order`` is a permutation of the M columns, that the eigenvalues do not
+rise along the ranks (equal ones in column order) and are zero past M - 1, that B_out lies in 1 to
+B_max, that the exponent bytes past B_out - 1 are zero, that RANK_DEFICIENT matches the emitted
+eigenvalues, and that the results hold after done. It was run in a simulation of ``ust_jout``
+alone with a scratch testbench, which is not kept: 60 jobs of M from 2 to 64 passed, and a copy
+of the design with the tie order reversed made it fail.
