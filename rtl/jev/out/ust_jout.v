@@ -207,11 +207,17 @@ module ust_jout (
     end
   end
 
+  // rank M - 1 and later B_out - 1 on six bits, so that no read can pass the end of a list
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [UST_JEV_DIM_W-1:0] out_last_full = jctl_job_m - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [UST_JEV_COL_W-1:0] out_last = out_last_full[UST_JEV_COL_W-1:0];
+
   // the beam rule: f S_M as one rounded product, then the first b with S_b >= f S_M
   reg [UST_WIDE_W-1:0] out_total;
 
   always @(posedge clk) begin
-    out_total <= out_sums[UST_WIDE_W*(jctl_job_m-1'b1)+:UST_WIDE_W];
+    out_total <= out_sums[UST_WIDE_W*out_last+:UST_WIDE_W];
   end
 
   wire [UST_WIDE_W-1:0] out_target;
@@ -258,6 +264,11 @@ module ust_jout (
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [UST_JEV_DIM_W-1:0] out_emit_full = out_bout - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [UST_JEV_COL_W-1:0] out_emit = out_emit_full[UST_JEV_COL_W-1:0];
+
   // the fraction S_B / S_M = S_B rsqrt(S_M^2), on both sums scaled so that S_M lies in [1, 2)
   wire [UST_EXP_W-1:0] out_total_exp = out_total[SIGN_BIT-1:EXP_LSB];
   wire out_total_zero = (out_total_exp == EXP_ZERO);
@@ -282,7 +293,7 @@ module ust_jout (
   // S_B is at least S_M / 64, so the scaled S_B neither flushes nor saturates; it is ready two
   // cycles after B_out, long before the root
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UST_WIDE_W-1:0] out_part_sum = out_sums[UST_WIDE_W*(out_bout-1'b1)+:UST_WIDE_W];
+  wire [UST_WIDE_W-1:0] out_part_sum = out_sums[UST_WIDE_W*out_emit+:UST_WIDE_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [UST_EXP_W-1:0] out_part_exp_scaled = out_part_sum[SIGN_BIT-1:EXP_LSB] + EXP_ONE -
       out_total_exp;
@@ -316,7 +327,7 @@ module ust_jout (
     end else begin
       out_done <= out_event[AT_FRACTION-1] && !jctl_run_start;
       if (out_event[AT_FRACTION-1]) begin
-        out_rank_deficient <= (out_sigma_list[UST_WIDE_W*(out_bout-1'b1)+:UST_WIDE_W] == UST_WIDE_ZERO);
+        out_rank_deficient <= (out_sigma_list[UST_WIDE_W*out_emit+:UST_WIDE_W] == UST_WIDE_ZERO);
       end
     end
   end
