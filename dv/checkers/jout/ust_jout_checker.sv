@@ -29,7 +29,7 @@ module ust_jout_checker (
     vexp_past_bout = 1'b1;
     for (int r = 0; r < COLS; r++) begin
       if (r < jctl_job_m) begin
-        if (jout_order[6*r+:6] >= jctl_job_m || seen[jout_order[6*r+:6]]) permutation = 1'b0;
+        if ({1'b0, jout_order[6*r+:6]} >= jctl_job_m || seen[jout_order[6*r+:6]]) permutation = 1'b0;
         seen[jout_order[6*r+:6]] = 1'b1;
         // eigenvalues never rise along the ranks; equal ones keep the column order
         if (r + 1 < jctl_job_m) begin
