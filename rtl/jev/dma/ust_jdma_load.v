@@ -147,14 +147,13 @@ module ust_jdma_load (
         else hdr_exp[i] <= m_axi_rdata[8*i+:8];
       end
     end
-    // row 0 always exists, so it needs no mask
     for (i = 0; i < 16; i = i + 1)
     emax_s1[i] <= smax4(
         {
           (4 * i + 3 < ld_m) ? hdr_exp[4*i+3] : EXP_FLOOR,
           (4 * i + 2 < ld_m) ? hdr_exp[4*i+2] : EXP_FLOOR,
           (4 * i + 1 < ld_m) ? hdr_exp[4*i+1] : EXP_FLOOR,
-          hdr_exp[4*i]
+          (4 * i < ld_m) ? hdr_exp[4*i] : EXP_FLOOR
         }
     );
     for (i = 0; i < 4; i = i + 1)

@@ -204,7 +204,8 @@ module ust_jdma_store (
   wire src_beat_last = (src_idx == st_beats0_idx - 1'b1);
 
   // segment of the eigenvector elements: ends at a beat, a slice or the last column
-  wire [SLICE_POS_W:0] el_count = el_slice ? {1'b0, st_m[SLICE_POS_W-1:0]} :
+  wire [UST_JEV_DIM_W-1:0] el_upper = st_m - 7'd32;
+  wire [SLICE_POS_W:0] el_count = el_slice ? el_upper[SLICE_POS_W:0] :
       st_two_slices ? 6'd32 : st_m[SLICE_POS_W:0];
   wire [SLICE_POS_W:0] el_room_slice = el_count - el_elem;
   wire [SEG_W-1:0] el_room_beat = BEAT_ELEMS[SEG_W-1:0] - {1'b0, el_pos};

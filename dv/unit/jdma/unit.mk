@@ -1,0 +1,7 @@
+JDMA_SOURCES = +incdir+$(ROOT)/rtl/include -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/jev/dma/dma.f \
+  -F $(ROOT)/rtl/jev/ctl/ctl.f $(ROOT)/dv/unit/jdma/tb_jdma.v
+
+UNIT_TESTS += test-jdma
+.PHONY: test-jdma
+test-jdma:
+	$(call sim_cocotb,$(ROOT)/build/jdma,tb_jdma,$(JDMA_SOURCES),test_jdma,$(ROOT)/dv/unit/jdma)
