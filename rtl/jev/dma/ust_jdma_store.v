@@ -204,9 +204,8 @@ module ust_jdma_store (
   wire src_beat_last = (src_idx == st_beats0_idx - 1'b1);
 
   // segment of the eigenvector elements: ends at a beat, a slice or the last column
-  wire [UST_JEV_DIM_W-1:0] el_upper = st_m - 7'd32;
-  wire [SLICE_POS_W:0] el_count = el_slice ? el_upper[SLICE_POS_W:0] :
-      st_two_slices ? 6'd32 : st_m[SLICE_POS_W:0];
+  wire [SLICE_POS_W:0] el_upper = st_m[SLICE_POS_W:0] - 6'd32;
+  wire [SLICE_POS_W:0] el_count = el_slice ? el_upper : st_two_slices ? 6'd32 : st_m[SLICE_POS_W:0];
   wire [SLICE_POS_W:0] el_room_slice = el_count - el_elem;
   wire [SEG_W-1:0] el_room_beat = BEAT_ELEMS[SEG_W-1:0] - {1'b0, el_pos};
   wire [SEG_W-1:0] el_len = (el_room_slice < {2'd0, el_room_beat}) ? el_room_slice[SEG_W-1:0] :
