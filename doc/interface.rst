@@ -1093,9 +1093,10 @@ The engine reads and writes memory in five commands per job, run one at a time i
 descriptor read (64 bytes), R read, eigenvector store (one beat holding the column exponents, or
 two when B_out is above 32, then the elements from offset 64), eigenvalue store, record write. A
 command is left out where the outcomes above say so. Each command is split into bursts of at most
-16 beats that also end at a 4 KB boundary, issues up to 8 bursts before their data or responses return, and starts only
-after every R beat or B response of the command before it has been received. The next job's
-descriptor read is issued only after the completion of the job before it is in the FIFO.
+16 beats that also end at a 4 KB boundary, issues up to 8 bursts before their data or responses
+return, and starts only after every R beat or B response of the command before it has been
+received. The next job's descriptor read is issued only after the completion of the job before it
+is in the FIFO.
 
 Loading R
 ~~~~~~~~~
