@@ -1,5 +1,6 @@
 +incdir+../../build/large
 ../../dma/ust_dma_burst.v
+ust_jdma_wlen.v
 ust_jdma_load.v
 ust_jdma_store.v
 ust_jdma.v

@@ -59,7 +59,6 @@ module ust_jdma_store (
   localparam WF_CNT_W = 4;
   localparam WF_W = UST_JEV_AXI_DW + BEAT_BYTES;
   localparam [WF_CNT_W-1:0] WF_FULL = WF_DEPTH;
-  localparam LF_W = 4;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SIZE = 2'd1;
@@ -408,43 +407,22 @@ module ust_jdma_store (
     end
   end
 
-  // burst lengths, taken when an address is first shown so that W never waits for AWREADY
-  reg [LF_W-1:0] lf_entry[0:WF_DEPTH-1];
-  reg [WF_PTR_W-1:0] lf_wr;
-  reg [WF_PTR_W-1:0] lf_rd;
-  reg [WF_CNT_W-1:0] lf_count;
-  reg aw_shown;
-  reg [LF_W-1:0] w_beat;
-  wire aw_new = m_axi_awvalid && !aw_shown;
-  wire [LF_W-1:0] lf_head = lf_entry[lf_rd];
-  wire lf_pop = st_w_fire && m_axi_wlast;
+  // burst lengths and W bursts
+  wire wlen_open;
+  ust_jdma_wlen u_wlen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(m_axi_awvalid),
+      .aw_ready(m_axi_awready),
+      .aw_len(m_axi_awlen),
+      .w_fire(st_w_fire),
+      .w_open(wlen_open),
+      .w_last(m_axi_wlast)
+  );
 
-  always @(posedge clk) begin
-    if (aw_new) lf_entry[lf_wr] <= m_axi_awlen[LF_W-1:0];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lf_wr <= {WF_PTR_W{1'b0}};
-      lf_rd <= {WF_PTR_W{1'b0}};
-      lf_count <= {WF_CNT_W{1'b0}};
-      aw_shown <= 1'b0;
-      w_beat <= {LF_W{1'b0}};
-    end else begin
-      aw_shown <= m_axi_awvalid && !m_axi_awready;
-      if (aw_new) lf_wr <= lf_wr + 1'b1;
-      if (lf_pop) lf_rd <= lf_rd + 1'b1;
-      if (aw_new && !lf_pop) lf_count <= lf_count + 1'b1;
-      else if (!aw_new && lf_pop) lf_count <= lf_count - 1'b1;
-      if (lf_pop) w_beat <= {LF_W{1'b0}};
-      else if (st_w_fire) w_beat <= w_beat + 1'b1;
-    end
-  end
-
-  assign m_axi_wvalid = (wf_count != {WF_CNT_W{1'b0}}) && (lf_count != {WF_CNT_W{1'b0}});
+  assign m_axi_wvalid = (wf_count != {WF_CNT_W{1'b0}}) && wlen_open;
   assign m_axi_wdata  = wf_head[WF_W-1:BEAT_BYTES];
   assign m_axi_wstrb  = wf_head[BEAT_BYTES-1:0];
-  assign m_axi_wlast  = (w_beat == lf_head);
 
   // command control
   wire st_finish = st_run && (src_state == SRC_END) && st_wgen_idle &&
