@@ -1,5 +1,6 @@
 JDMA_SOURCES = +incdir+$(ROOT)/rtl/include -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/jev/dma/dma.f \
-  -F $(ROOT)/rtl/jev/ctl/ctl.f $(ROOT)/dv/unit/jdma/tb_jdma.v
+  -F $(ROOT)/rtl/jev/ctl/ctl.f -F $(ROOT)/dv/checkers/jctl/jctl.f -F $(ROOT)/dv/checkers/jdma/jdma.f \
+  $(ROOT)/dv/unit/jdma/tb_jdma.v
 
 UNIT_TESTS += test-jdma
 .PHONY: test-jdma

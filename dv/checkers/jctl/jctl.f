@@ -1,0 +1,2 @@
+ust_jctl_checker.sv
+ust_jctl_bind.sv

@@ -1,0 +1,2 @@
+ust_jdma_checker.sv
+ust_jdma_bind.sv
