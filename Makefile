@@ -20,7 +20,7 @@ include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
 
 .PHONY: all check ci ci-formal lint elab test mutants mutants-prove clean $(addprefix lint-,$(BUILDS)) \
-  $(addprefix elab-,$(BUILDS))
+  $(addprefix elab-,$(BUILDS)) lint-jev elab-jev
 
 all: check
 
@@ -38,12 +38,22 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --quiet --top ust_top -F rtl/ust_$*.f -F rtl/ram/sim/sim.f
 	@echo "lint: ust_$* passed"
 
+# the Jacobi engine, a block of its own with one build
+lint-jev:
+	verilator --lint-only -Wall --top-module ust_jev rtl/lint.vlt -F rtl/ust_jev.f -F rtl/ram/sim/sim.f
+	slang --quiet --top ust_jev -F rtl/ust_jev.f -F rtl/ram/sim/sim.f
+	@echo "lint: ust_jev passed"
+
 # whole design through the synthesis reader
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call check_team_tools)
 	$(call gate_elab,$(ROOT)/build/elab-$*,ust_top,$(ROOT)/rtl/ust_$*.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
+
+elab-jev:
+	$(call check_team_tools)
+	$(call gate_elab,$(ROOT)/build/elab-jev,ust_jev,$(ROOT)/rtl/ust_jev.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
 
 # the coverage runs write results files of their own, which their report reads
 test: $(UNIT_TESTS) $(TOP_TESTS)

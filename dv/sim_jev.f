@@ -1,0 +1,3 @@
+-F ../rtl/ust_jev.f
+-F ../rtl/ram/sim/sim.f
+-F checkers/checkers_jev.f

@@ -1,0 +1,1 @@
+ust_jev.v
