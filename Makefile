@@ -18,6 +18,7 @@ TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
+include $(wildcard dv/jev/jev.mk)
 
 .PHONY: all check ci ci-formal lint elab test mutants mutants-prove clean $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS))
