@@ -313,6 +313,7 @@ class Result:
     fraction: float = 0.0
     eigenvalues: np.ndarray = None
     vectors: np.ndarray = None
+    columns: np.ndarray = None
     vec_image: bytes = b""
     a_loaded: np.ndarray = None
     open_sweeps: list = field(default_factory=list)
@@ -322,6 +323,8 @@ class Result:
     comp_tag: int = 0
     comp_status: int = 0
     history: list = field(default_factory=list)
+    desc_addr: int = 0
+    emitted: int = None
 
     @property
     def status(self):
@@ -347,9 +350,10 @@ class Result:
         """Byte addresses the job writes, as (low, high) ranges."""
         d = self.desc
         spans = []
+        b_out = self.emitted or self.b_out
         if self.stores_written:
-            spans.append((d.vec_addr, d.vec_addr + self.b_out))
-            spans.append((d.vec_addr + 64, d.vec_addr + 64 + 4 * self.b_out * d.m))
+            spans.append((d.vec_addr, d.vec_addr + b_out))
+            spans.append((d.vec_addr + 64, d.vec_addr + 64 + 4 * b_out * d.m))
             spans.append((d.val_addr, d.val_addr + 4 * d.m))
         if self.record_written:
             spans.append((d.rec_addr, d.rec_addr + RECORD_BYTES))
@@ -489,6 +493,8 @@ def compute(desc, image, rounded=True):
         bits |= BIT_NOT_PSD
     sigma, order = rank_columns(a, m, arith)
     result.eigenvalues = np.array([sigma[c] for c in order])
+    with np.errstate(divide="ignore", invalid="ignore"):
+        result.columns = np.where(sigma[order] > 0, a[:m, order] / np.where(sigma[order] > 0, sigma[order], 1), 0)
     result.b_out, result.fraction = beam_rule(result.eigenvalues, desc.b_max, desc.frac, arith)
     vectors, head, body, deficient = emit_vectors(a, m, order, sigma, result.b_out, arith)
     result.vectors = vectors
@@ -519,6 +525,7 @@ def run_job(read, desc_addr, error_ranges=(), rounded=True):
         result = Result(desc=Desc(m=0, b_max=0, sweeps=0), code=ST_DESC_ERROR)
         result.comp_tag = 0
         result.comp_status = result.status
+        result.desc_addr = desc_addr
         return result
     desc = Desc.from_image(read(desc_addr, DESC_BYTES))
     reason = reject_reason(desc)
@@ -532,6 +539,7 @@ def run_job(read, desc_addr, error_ranges=(), rounded=True):
         store_spans = [s for s in result.footprint() if s[0] != desc.rec_addr]
         if writes_fail(store_spans, error_ranges):
             result.code = ST_WRITE_ERROR
+    result.desc_addr = desc_addr
     result.comp_tag = desc.tag & 0xFFFF
     result.comp_status = result.status
     if result.record_written and writes_fail([(desc.rec_addr, desc.rec_addr + RECORD_BYTES)], error_ranges):
