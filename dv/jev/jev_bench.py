@@ -161,9 +161,13 @@ class PortLog:
         self.aw = []
         self.w = []
         self.b = []
+        self.reg_aw = []
+        self.reg_w = []
+        self.reg_ar = []
+        self.irq_high = []
 
     def clear(self):
-        for name in ("ar", "r", "aw", "w", "b"):
+        for name in ("ar", "r", "aw", "w", "b", "reg_aw", "reg_w", "reg_ar", "irq_high"):
             getattr(self, name).clear()
 
 
@@ -203,12 +207,23 @@ class Bench:
         names = ["arvalid", "arready", "rvalid", "rready", "awvalid", "awready", "wvalid", "wready",
                  "bvalid", "bready"]
         handles = [getattr(dut, "m_axi_" + name) for name in names]
+        regs = [getattr(dut, "s_axil_" + name) for name in
+                ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready")]
         port = self.port
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if bit(dut.rst_n) != 1:
                 continue
+            r = [bit(h) for h in regs]
+            if r[0] and r[1]:
+                port.reg_aw.append(self.cycle)
+            if r[2] and r[3]:
+                port.reg_w.append(self.cycle)
+            if r[4] and r[5]:
+                port.reg_ar.append(self.cycle)
+            if bit(dut.irq):
+                port.irq_high.append(self.cycle)
             v = [bit(h) for h in handles]
             if v[0] and v[1]:
                 fields = [value_of(getattr(dut, "m_axi_ar" + n)) for n in

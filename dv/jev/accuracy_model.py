@@ -1,0 +1,33 @@
+"""The accuracy campaign on the reference model alone, float64 and wide rounding, against eigh."""
+import sys
+
+import bf
+import jev_cases as jc
+import jev_model as jm
+from test_jev_accuracy import seed_list
+
+
+def main():
+    misses = {False: [], True: []}
+    seeds = seed_list()
+    for seed in seeds:
+        case = jc.campaign(seed)
+        exps, mant = jm.quantize_hermitian(case["r"])
+        desc = jm.Desc(m=case["m"], b_max=case["b_max"], sweeps=jm.SWEEPS_DEFAULT, tau=jm.TAU_DEFAULT,
+                       frac=bf.wide_bits(case["frac"]))
+        for rounded in (False, True):
+            result = jm.compute(desc, jm.r_image(exps, mant), rounded)
+            found = jm.accuracy_misses(result)
+            if found:
+                misses[rounded].append(f"seed {seed} (M {case['m']}, rank {case['rank']}, "
+                                       f"{case['spread']:.1f} dB, {result.sweeps_run} sweeps): " + "; ".join(found))
+    for rounded in (False, True):
+        name = "wide rounding" if rounded else "float64"
+        print(f"model, {name}: {len(seeds) - len(misses[rounded])} of {len(seeds)} jobs within the bounds")
+        for line in misses[rounded]:
+            print(f"  miss: {line}")
+    return 1 if misses[True] or misses[False] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+-F ../../rtl/ust_jev.f
+-F ../../rtl/ram/sim/sim.f

@@ -1,0 +1,31 @@
+import numpy as np
+
+import cocotb
+
+import jev_cases as jc
+import jev_check as jk
+from jev_bench import Bench, Job, report
+
+TARGETS = {64: 75_000, 32: 24_000}
+
+
+@cocotb.test()
+async def test_latency(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    misses = []
+    failures = []
+    for m in (32, 64):
+        rng = np.random.default_rng(300 + m)
+        job = bench.place(Job(r=jc.covariance(rng, m, spread_db=30), sweeps=8, tau=0, b_max=16, frac=0,
+                              tag=m, name=f"latency M {m}"))
+        failures += await bench.run_jobs([job])
+        exp = bench.load(job)
+        phase = jk.phases(exp, bench.port, job.addr("desc"))
+        bench.log.info("M %d: %d cycles from the descriptor AR to the record's B (target %d): descriptor %d, "
+                       "load %d, compute %d, stores %d", m, phase["total"], TARGETS[m], phase["descriptor"],
+                       phase["load"], phase["compute"], phase["stores"])
+        if phase["total"] > TARGETS[m]:
+            misses.append(f"M {m}: {phase['total']} cycles against {TARGETS[m]}")
+    report(failures + misses)
+    bench.assert_clean()

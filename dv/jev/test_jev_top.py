@@ -1,0 +1,419 @@
+import numpy as np
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import AxiResp
+
+import bf
+import jev_cases as jc
+import jev_model as jm
+from jev_bench import (REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID,
+                       REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, Bench, Job,
+                       bit, report)
+
+RESET_VALUES = {
+    REG_ID: jm.ID_VALUE, REG_BUILD: jm.BUILD_VALUE, REG_BUILD2: jm.BUILD2_VALUE, REG_CTRL: 0,
+    REG_STATUS: 0x4, REG_QLEVEL: 0, REG_COMP_STATUS: 0, REG_COMP_POP: 0, REG_IRQ_EN: 0,
+    REG_IRQ_STATUS: 0, REG_ERROR: 0,
+}
+
+
+async def fresh(dut):
+    return await Bench.create(dut)
+
+
+def random_job(bench, seed, m, rank=None, spread=30.0, **kwargs):
+    rng = np.random.default_rng(seed)
+    r = jc.covariance(rng, m, rank=rank, spread_db=spread, repeats=kwargs.pop("repeats", 0))
+    return bench.place(Job(r=r, tag=seed & 0xFFFF, **kwargs))
+
+
+async def reset_values_hold(bench):
+    problems = []
+    for addr, want in RESET_VALUES.items():
+        value, resp = await bench.read(addr)
+        if resp != AxiResp.OKAY or value != want:
+            problems.append(f"{addr:#05x} reads {value:#x} {resp}, expected {want:#x}")
+    return problems
+
+
+@cocotb.test()
+async def test_registers(dut):
+    bench = await fresh(dut)
+    problems = await reset_values_hold(bench)
+    assert not problems, "; ".join(problems)
+
+    # unlisted addresses answer SLVERR both ways, read-only registers ignore writes
+    for addr in (0x00C, 0x034, 0x100, 0xFFC):
+        value, resp = await bench.read(addr)
+        assert resp == AxiResp.SLVERR, f"read of {addr:#05x} answered {resp}"
+        assert await bench.write(addr, 0xFFFFFFFF) == AxiResp.SLVERR
+    for addr in (REG_ID, REG_BUILD, REG_BUILD2, REG_STATUS, REG_QLEVEL, REG_COMP_STATUS, REG_COMP_POP):
+        await bench.write_ok(addr, 0xFFFFFFFF)
+    problems = await reset_values_hold(bench)
+    assert not problems, "after writes to read-only registers: " + "; ".join(problems)
+
+    # an unaligned address reaches its word
+    assert await bench.read_ok(REG_BUILD + 2) == jm.BUILD_VALUE
+
+    # misaligned push refused, ERROR[1] set and cleared by a write of one
+    assert await bench.push(0x1020) == AxiResp.SLVERR
+    assert await bench.read_ok(REG_ERROR) == 0x2
+    assert await bench.read_ok(REG_QLEVEL) == 0
+    await bench.write_ok(REG_ERROR, 0x1)
+    assert await bench.read_ok(REG_ERROR) == 0x2
+    await bench.write_ok(REG_ERROR, 0x2)
+    assert await bench.read_ok(REG_ERROR) == 0
+    assert await bench.read_ok(REG_PUSH) == 0
+
+    # partial strobes: CTRL byte 1 only leaves ENABLE clear; a push with no strobe does nothing
+    assert await bench.write_strobed(REG_CTRL, 0x1, 0x2) == AxiResp.OKAY
+    assert await bench.read_ok(REG_CTRL) == 0
+    assert await bench.write_strobed(REG_IRQ_EN, 0xFF, 0x1) == AxiResp.OKAY
+    assert await bench.read_ok(REG_IRQ_EN) == 1
+    assert await bench.write_strobed(REG_PUSH, 0x40, 0x0) == AxiResp.OKAY
+    assert await bench.read_ok(REG_QLEVEL) == 0
+    # a push whose strobe drops the low byte takes it as zero, so 0x12345 becomes 0x12300 (misaligned)
+    # and 0x2340 becomes 0x2300 (aligned)
+    assert await bench.write_strobed(REG_PUSH, 0x00012345, 0xE) == AxiResp.SLVERR
+    assert await bench.write_strobed(REG_PUSH, 0x00002340, 0xE) == AxiResp.OKAY
+    assert await bench.read_ok(REG_QLEVEL) == 1
+    assert await bench.read_ok(REG_STATUS) == 0
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_small_sizes(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    jobs = [random_job(bench, 10 + m, m, name=f"M {m}") for m in (2, 3, 4)]
+    jobs += [random_job(bench, 20, 5, rank=1, name="rank 1"),
+             bench.place(Job(r=np.eye(6), b_max=6, tag=21, name="identity")),
+             bench.place(Job(r=np.diag([3.0, 0.5, 7.0, 1.0, 2.0]), b_max=5, tag=22, name="diagonal")),
+             random_job(bench, 23, 7, repeats=2, name="repeated eigenvalues"),
+             bench.place(Job(r=np.zeros((5, 5)), b_max=3, tag=24, name="zero matrix"))]
+    failures = await bench.run_jobs(jobs)
+    # no rotation at all for the identity and the diagonal matrix
+    for job in jobs[4:6]:
+        rec = bench.ram.read(job.addr("rec"), 32)
+        sweeps, rotations = rec[12], int.from_bytes(rec[16:20], "little")
+        if (sweeps, rotations) != (1, 0):
+            failures.append(f"{job.name}: {sweeps} sweeps, {rotations} rotations")
+    report(failures)
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_large_sizes(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    jobs = [random_job(bench, 30 + m, m, sweeps=2, name=f"M {m}") for m in (63, 64)]
+    report(await bench.run_jobs(jobs))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_size_sequence(dut):
+    # a smaller job after a larger one must not see the larger one's elements
+    bench = await fresh(dut)
+    await bench.start()
+    jobs = [random_job(bench, 40 + m, m, sweeps=1, name=f"M {m} after larger") for m in (64, 63, 40)]
+    report(await bench.run_jobs(jobs))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_numeric_corners(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    rng = np.random.default_rng(50)
+    x = rng.standard_normal((6, 6)) + 1j * rng.standard_normal((6, 6))
+    indefinite = (x + x.conj().T) / 2
+    indefinite[2, 2] = -3.0
+    jobs = [
+        random_job(bench, 51, 8, spread=60.0, name="60 dB spread"),
+        bench.place(Job(r=indefinite, tag=52, name="not PSD")),
+        random_job(bench, 53, 6, tau=0, sweeps=1, name="tau 0, S 1"),
+        random_job(bench, 54, 6, tau=0, sweeps=8, name="tau 0, S 8"),
+        random_job(bench, 55, 9, b_max=9, name="B_max = M"),
+        bench.place(Job(r=np.diag([8.0, 4.0, 2.0, 1.0, 1.0, 0.5]), b_max=6, frac=bf.wide_bits(0.3), tag=56,
+                        name="energy rule picks 1")),
+        bench.place(Job(r=np.diag([8.0, 4.0, 2.0, 1.0, 1.0, 0.5]), b_max=4, frac=bf.wide_bits(1.0), tag=57,
+                        name="energy rule picks B_max")),
+        random_job(bench, 58, 10, frac=bf.wide_bits(0.9), b_max=10, name="energy rule at 0.9"),
+    ]
+    # non-Hermitian rows as a plain encoder writes them
+    rng = np.random.default_rng(59)
+    r = jc.covariance(rng, 7, spread_db=40)
+    exps, mant = jm.quantize_rows(r)
+    jobs.append(bench.place(Job(image=jm.r_image(exps, mant), m=7, tag=59, name="rows quantized apart")))
+    report(await bench.run_jobs(jobs))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_vector_parts(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    jobs = [bench.place(Job(r=np.diag(np.arange(1.0, 9.0)), b_max=3, tag=60, name="largest part last, diagonal"))]
+    for idx, largest in enumerate((0.5 * (1 - 2.0**-12), 0.5 * (1 + 2.0**-12), 1 - 2.0**-17, 0.25 * (1 + 2.0**-10))):
+        m = 8 if largest > 0.3 else 24
+        u = jc.leading_part_vector(m, largest)
+        jobs.append(bench.place(Job(r=jc.vector_covariance(u), b_max=2, tag=61 + idx,
+                                    name=f"largest part {largest:.9f} last")))
+    report(await bench.run_jobs(jobs))
+    bench.assert_clean()
+
+
+def reject_cases(bench):
+    cases = []
+    for reason, change in [(1, dict(m=1)), (1, dict(m=65)), (2, dict(b_max=0)), (2, dict(b_max=5)),
+                           (3, dict(sweeps=0)), (4, dict(frac=0x3F800001)), (4, dict(frac=0xBF000000)),
+                           (5, dict(tau=0xB7800000)), (5, dict(tau=0x7F800000)), (6, "r"), (7, "vec"),
+                           (8, "val"), (9, "rec")]:
+        rng = np.random.default_rng(70 + len(cases))
+        job = bench.place(Job(r=jc.covariance(rng, 4), tag=0x700 + len(cases), name=f"reason {reason}"))
+        if isinstance(change, str):
+            job.overrides[change] = job.addr(change) + 0x20
+        else:
+            for key, value in change.items():
+                setattr(job, key, value)
+        cases.append((reason, job))
+    return cases
+
+
+@cocotb.test()
+async def test_rejects_then_good(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    failures = []
+    for idx, (reason, bad) in enumerate(reject_cases(bench)):
+        assert jm.reject_reason(bad.desc) == reason, f"stimulus for reason {reason}"
+        good = random_job(bench, 90 + idx, 2 + idx % 3, sweeps=3, name="good after reject")
+        failures += await bench.run_jobs([bad, good])
+    report(failures)
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_bus_errors(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    failures = []
+    for idx, area in enumerate(("desc", "r", "vec", "vec_body", "val", "rec")):
+        bad = random_job(bench, 100 + idx, 5, sweeps=3, name=f"error on {area}")
+        offset = {"desc": bad.addr("desc") + 32, "r": bad.addr("r") + 96, "vec": bad.addr("vec"),
+                  "vec_body": bad.addr("vec") + 64 + 32, "val": bad.addr("val"), "rec": bad.addr("rec") + 32}[area]
+        bench.ram.error_ranges[:] = [(offset, offset + 1)]
+        good = random_job(bench, 110 + idx, 4, sweeps=3, name="good after error")
+        failures += await bench.run_jobs([bad, good])
+        bench.ram.error_ranges.clear()
+    report(failures)
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    failures = []
+    for seed in (1, 2):
+        bench.backpressure(seed, registers=True)
+        jobs = [random_job(bench, 120 + 4 * seed + k, m, sweeps=4, name=f"backpressure {seed}")
+                for k, m in enumerate((5, 12, 33))]
+        failures += await bench.run_jobs(jobs)
+    bench.backpressure(None, registers=True)
+    report(failures)
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_full_queue(dut):
+    bench = await fresh(dut)
+    await bench.write_ok(REG_IRQ_EN, 1)
+    jobs = [random_job(bench, 140 + k, 2, sweeps=1, name="queued") for k in range(jm.QUEUE_DEPTH + 1)]
+    expected = [bench.load(job) for job in jobs]
+    bench.ram.written.clear()
+    bench.port.clear()
+    for job in jobs[:-1]:
+        assert await bench.push(job.addr("desc")) == AxiResp.OKAY
+    assert await bench.read_ok(REG_QLEVEL) == jm.QUEUE_DEPTH
+    assert await bench.read_ok(REG_STATUS) & 0x7 == 0x2
+    assert await bench.push(jobs[-1].addr("desc")) == AxiResp.SLVERR
+    assert await bench.read_ok(REG_ERROR) == 0x1
+    assert await bench.read_ok(REG_QLEVEL) == jm.QUEUE_DEPTH
+    await bench.write_ok(REG_ERROR, 0x1)
+    await bench.write_ok(REG_CTRL, 1)
+    got = await bench.collect(jm.QUEUE_DEPTH, 20_000)
+    report(bench.check(jobs[:-1], expected[:-1], got))
+    assert await bench.read_ok(REG_STATUS) == 0x4
+    bench.assert_clean()
+
+
+# collisions of register requests with the engine's own events
+
+async def timed_write(bench, addr, value, at_cycle):
+    while bench.cycle < at_cycle:
+        await RisingEdge(bench.dut.clk)
+    return await bench.write(addr, value)
+
+
+async def timed_read(bench, addr, at_cycle):
+    while bench.cycle < at_cycle:
+        await RisingEdge(bench.dut.clk)
+    return await bench.read(addr)
+
+
+async def reference_latency(bench, job):
+    """Cycles from the push handshake to the first cycle of irq high for a job on an idle engine."""
+    bench.port.clear()
+    await bench.push(job.addr("desc"))
+    pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+    await bench.wait_irq(50_000)
+    await RisingEdge(bench.dut.clk)
+    latency = bench.port.irq_high[0] - pushed
+    await bench.write_ok(REG_IRQ_STATUS, 1)
+    assert len(await bench.pop_all()) == 1
+    return latency
+
+
+@cocotb.test()
+async def test_register_collisions(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    job = random_job(bench, 150, 2, sweeps=1, name="collision")
+    bench.load(job)
+    latency = await reference_latency(bench, job)
+    bench.log.info("push to irq: %d cycles", latency)
+
+    # a write of one to IRQ_STATUS[0] around the cycle its completion sets it never loses the set:
+    # irq rises in every case, and stays high unless the write acted after the set
+    for offset in range(-4, 4):
+        bench.port.clear()
+        await bench.push(job.addr("desc"))
+        pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+        await timed_write(bench, REG_IRQ_STATUS, 1, pushed + latency + offset - 2)
+        await ClockCycles(dut.clk, 4)
+        acted = max(bench.port.reg_aw[-1], bench.port.reg_w[-1]) + 1
+        assert bench.port.irq_high, f"clear at offset {acted - pushed - latency}: the completion's set was lost"
+        bench.log.info("IRQ_STATUS clear acting %+d cycles from irq: irq %s", acted - pushed - latency,
+                       "stays high" if bit(dut.irq) else "fell")
+        await bench.write_ok(REG_IRQ_STATUS, 1)
+        got = await bench.pop_all()
+        assert len(got) == 1, f"{len(got)} completions"
+
+    # reads of IRQ_STATUS and COMP_POP racing the completion: the completion is taken exactly once
+    outcomes = []
+    for offset in range(-4, 4):
+        bench.port.clear()
+        await bench.push(job.addr("desc"))
+        pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+        status, _ = await timed_read(bench, REG_IRQ_STATUS, pushed + latency + offset - 2)
+        pop, _ = await timed_read(bench, REG_COMP_POP, 0)
+        outcomes.append(status)
+        await ClockCycles(dut.clk, 4)
+        rest = await bench.pop_all()
+        taken = (1 if pop >> 31 else 0) + len(rest)
+        assert taken == 1, f"offset {offset}: completion taken {taken} times"
+        await bench.write_ok(REG_IRQ_STATUS, 1)
+    assert outcomes == sorted(outcomes), f"IRQ_STATUS reads around the set: {outcomes}"
+
+    # pushes racing the take of a full queue: a push is refused exactly while the queue held 16
+    # before its cycle, and every accepted push runs once, in order
+    await bench.write_ok(REG_CTRL, 0)
+    failures = []
+    for offset in range(0, 6):
+        jobs = [random_job(bench, 160 + k, 2, sweeps=1, name="race") for k in range(jm.QUEUE_DEPTH + 1)]
+        expected = [bench.load(job) for job in jobs]
+        bench.ram.written.clear()
+        bench.port.clear()
+        for queued in jobs[:-1]:
+            assert await bench.push(queued.addr("desc")) == AxiResp.OKAY
+        enable = cocotb.start_soon(bench.write(REG_CTRL, 1))
+        await ClockCycles(dut.clk, offset)
+        resp = await bench.push(jobs[-1].addr("desc"))
+        await enable
+        accepted = jobs if resp == AxiResp.OKAY else jobs[:-1]
+        exp = expected if resp == AxiResp.OKAY else expected[:-1]
+        if resp != AxiResp.OKAY:
+            assert await bench.read_ok(REG_ERROR) == 0x1
+            await bench.write_ok(REG_ERROR, 0x1)
+        got = await bench.collect(len(accepted), 20_000)
+        failures += bench.check(accepted, exp, got)
+        bench.log.info("push %d cycles after ENABLE: %s", offset, resp)
+        await bench.write_ok(REG_CTRL, 0)
+    report(failures)
+
+    # ENABLE cleared around a take: the taken job completes, nothing else starts
+    for offset in range(0, 6):
+        jobs = [random_job(bench, 180 + k, 2, sweeps=1, name="enable race") for k in range(2)]
+        expected = [bench.load(job) for job in jobs]
+        bench.ram.written.clear()
+        bench.port.clear()
+        for queued in jobs:
+            assert await bench.push(queued.addr("desc")) == AxiResp.OKAY
+        enable = cocotb.start_soon(bench.write(REG_CTRL, 1))
+        await ClockCycles(dut.clk, offset)
+        await bench.write_ok(REG_CTRL, 0)
+        await enable
+        await ClockCycles(dut.clk, 3000)
+        got = await bench.pop_all()
+        level = await bench.read_ok(REG_QLEVEL)
+        assert len(got) + level == 2, f"offset {offset}: {len(got)} completions and {level} waiting"
+        assert len(got) <= 1, f"offset {offset}: {len(got)} jobs ran after ENABLE was cleared"
+        report(bench.check(jobs[:len(got)], expected[:len(got)], got))
+        await bench.write_ok(REG_CTRL, 1)
+        rest = await bench.collect(level, 20_000) if level else []
+        await bench.write_ok(REG_CTRL, 0)
+        assert [t for t, _ in got + rest] == [j.tag for j in jobs]
+        await bench.write_ok(REG_IRQ_STATUS, 1)
+    bench.assert_clean()
+
+
+# reset in mid-sweep
+
+async def release_with_read(bench):
+    """Raises rst_n with a read of ID valid from the first cycle after; returns its result."""
+    dut = bench.dut
+    await RisingEdge(dut.clk)
+    read = cocotb.start_soon(bench.read(REG_ID))
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    assert bit(dut.s_axil_arvalid) == 1, "the read was not valid in the first cycle after reset"
+    return await read
+
+
+@cocotb.test()
+async def test_reset_mid_sweep(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    big = random_job(bench, 200, 64, sweeps=2, name="dropped by reset")
+    bench.load(big)
+    bench.ram.written.clear()
+    bench.port.clear()
+    assert await bench.push(big.addr("desc")) == AxiResp.OKAY
+    # wait for the end of the R read, then into the first sweep
+    r_beats = jm.r_read_bytes(64) // 32 + 2
+    while len(bench.port.r) < r_beats:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 3000)
+    assert not bench.port.aw, "the job started its stores before the reset point"
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 6)
+    for name in RESET_LOW:
+        assert bit(getattr(dut, name)) == 0, f"{name} not low in reset"
+    bench.ram.written.clear()
+    value, resp = await release_with_read(bench)
+    assert resp == AxiResp.OKAY and value == jm.ID_VALUE, f"ID read after reset gave {value:#x} {resp}"
+    problems = await reset_values_hold(bench)
+    assert not problems, "after reset: " + "; ".join(problems)
+    await ClockCycles(dut.clk, 2000)
+    assert not bench.ram.written, f"{len(bench.ram.written)} bytes written after the reset"
+    assert bit(dut.irq) == 0
+
+    # a smaller job after the dropped one
+    await bench.start()
+    report(await bench.run_jobs([random_job(bench, 201, 40, sweeps=2, name="M 40 after reset"),
+                                 random_job(bench, 202, 7, sweeps=8, name="M 7 after reset")]))
+    bench.assert_clean()
