@@ -318,53 +318,59 @@ async def test_register_collisions(dut):
         await bench.write_ok(REG_IRQ_STATUS, 1)
     assert outcomes == sorted(outcomes), f"IRQ_STATUS reads around the set: {outcomes}"
 
-    # pushes racing the take of a full queue: a push is refused exactly while the queue held 16
-    # before its cycle, and every accepted push runs once, in order
-    await bench.write_ok(REG_CTRL, 0)
+    # pushes racing the take of a full queue: job 0 runs while 16 entries wait, and the take of the
+    # next entry follows its completion. A push is refused exactly while the queue held 16 before its
+    # cycle, and every accepted push runs once, in order
     failures = []
-    for offset in range(0, 6):
-        jobs = [random_job(bench, 160 + k, 2, sweeps=1, name="race") for k in range(jm.QUEUE_DEPTH + 1)]
+    outcomes = []
+    for offset in range(-4, 4):
+        jobs = [random_job(bench, 160 + k, 2, sweeps=1, name="race") for k in range(jm.QUEUE_DEPTH + 2)]
         expected = [bench.load(job) for job in jobs]
         bench.ram.written.clear()
         bench.port.clear()
-        for queued in jobs[:-1]:
+        assert await bench.push(jobs[0].addr("desc")) == AxiResp.OKAY
+        pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+        for queued in jobs[1:-1]:
             assert await bench.push(queued.addr("desc")) == AxiResp.OKAY
-        enable = cocotb.start_soon(bench.write(REG_CTRL, 1))
-        await ClockCycles(dut.clk, offset)
-        resp = await bench.push(jobs[-1].addr("desc"))
-        await enable
+        assert await bench.read_ok(REG_QLEVEL) == jm.QUEUE_DEPTH, "job 0 ended before the queue filled"
+        resp = await timed_write(bench, REG_PUSH, jobs[-1].addr("desc"), pushed + latency + offset - 2)
+        acted = max(bench.port.reg_aw[-1], bench.port.reg_w[-1]) + 1 - pushed - latency
+        outcomes.append((acted, resp == AxiResp.OKAY))
         accepted = jobs if resp == AxiResp.OKAY else jobs[:-1]
         exp = expected if resp == AxiResp.OKAY else expected[:-1]
         if resp != AxiResp.OKAY:
             assert await bench.read_ok(REG_ERROR) == 0x1
             await bench.write_ok(REG_ERROR, 0x1)
-        got = await bench.collect(len(accepted), 20_000)
+        got = await bench.collect(len(accepted), 50_000)
         failures += bench.check(accepted, exp, got)
-        bench.log.info("push %d cycles after ENABLE: %s", offset, resp)
-        await bench.write_ok(REG_CTRL, 0)
+        await bench.write_ok(REG_IRQ_STATUS, 1)
+    bench.log.info("push acting at cycle offset from irq, accepted: %s", outcomes)
+    accepted_flags = [ok for _, ok in sorted(outcomes)]
+    if accepted_flags != sorted(accepted_flags):
+        failures.append(f"a push was refused after one at an earlier cycle was accepted: {outcomes}")
     report(failures)
 
-    # ENABLE cleared around a take: the taken job completes, nothing else starts
-    for offset in range(0, 6):
-        jobs = [random_job(bench, 180 + k, 2, sweeps=1, name="enable race") for k in range(2)]
+    # ENABLE cleared around the take that follows job 0's completion: the taken job completes and
+    # nothing after it starts
+    for offset in range(-4, 4):
+        jobs = [random_job(bench, 180 + k, 2, sweeps=1, name="enable race") for k in range(3)]
         expected = [bench.load(job) for job in jobs]
         bench.ram.written.clear()
         bench.port.clear()
-        for queued in jobs:
+        await bench.write_ok(REG_CTRL, 1)
+        assert await bench.push(jobs[0].addr("desc")) == AxiResp.OKAY
+        pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+        for queued in jobs[1:]:
             assert await bench.push(queued.addr("desc")) == AxiResp.OKAY
-        enable = cocotb.start_soon(bench.write(REG_CTRL, 1))
-        await ClockCycles(dut.clk, offset)
-        await bench.write_ok(REG_CTRL, 0)
-        await enable
+        await timed_write(bench, REG_CTRL, 0, pushed + latency + offset - 2)
         await ClockCycles(dut.clk, 3000)
         got = await bench.pop_all()
         level = await bench.read_ok(REG_QLEVEL)
-        assert len(got) + level == 2, f"offset {offset}: {len(got)} completions and {level} waiting"
-        assert len(got) <= 1, f"offset {offset}: {len(got)} jobs ran after ENABLE was cleared"
+        assert len(got) + level == 3, f"offset {offset}: {len(got)} completions and {level} waiting"
+        assert 1 <= len(got) <= 2, f"offset {offset}: {len(got)} jobs ran around the clear of ENABLE"
         report(bench.check(jobs[:len(got)], expected[:len(got)], got))
         await bench.write_ok(REG_CTRL, 1)
         rest = await bench.collect(level, 20_000) if level else []
-        await bench.write_ok(REG_CTRL, 0)
         assert [t for t, _ in got + rest] == [j.tag for j in jobs]
         await bench.write_ok(REG_IRQ_STATUS, 1)
     bench.assert_clean()
