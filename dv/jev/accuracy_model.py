@@ -4,7 +4,8 @@ import sys
 import bf
 import jev_cases as jc
 import jev_model as jm
-from test_jev_accuracy import seed_list
+from test_jev_accuracy import seed_list, tally
+
 
 
 def main():
@@ -23,7 +24,8 @@ def main():
                                        f"{case['spread']:.1f} dB, {result.sweeps_run} sweeps): " + "; ".join(found))
     for rounded in (False, True):
         name = "wide rounding" if rounded else "float64"
-        print(f"model, {name}: {len(seeds) - len(misses[rounded])} of {len(seeds)} jobs within the bounds")
+        print(f"model, {name}: {len(seeds) - len(misses[rounded])} of {len(seeds)} jobs within the bounds "
+              f"({tally(misses[rounded])})")
         for line in misses[rounded]:
             print(f"  miss: {line}")
     return 1 if misses[True] or misses[False] else 0

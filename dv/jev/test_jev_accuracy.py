@@ -10,6 +10,12 @@ import jev_check as jk
 import jev_model as jm
 from jev_bench import Bench, Job
 
+KINDS = ("eigenvalue off", "eigenvalues increase", "E^H E", "energy", "not converged")
+
+
+def tally(lines):
+    return ", ".join(f"{sum(kind in line for line in lines)} {kind}" for kind in KINDS)
+
 
 def seed_list():
     text = os.environ.get("JEV_SEEDS", "0-199")
@@ -54,7 +60,8 @@ async def test_accuracy_campaign(dut):
         if found:
             misses.append(f"seed {seed} (M {case['m']}, rank {case['rank']}, {case['spread']:.1f} dB): "
                           + "; ".join(found))
-    bench.log.info("accuracy: %d of %d jobs within the bounds", len(seeds) - len(misses), len(seeds))
+    bench.log.info("accuracy: %d of %d jobs within the bounds (%s)", len(seeds) - len(misses), len(seeds),
+                   tally(misses))
     for line in misses:
         bench.log.info("miss: %s", line)
     assert not failures, "\n".join(failures)
