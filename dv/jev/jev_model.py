@@ -387,7 +387,7 @@ def sweeps(a, m, desc, arith, tau):
                 pair_ratio = np.where(ab > 0, np.sqrt(g2) / np.sqrt(np.where(ab > 0, ab, 1.0)), 0.0)
             ratio = max(ratio, float(pair_ratio.max()))
             rotate_now = g2 > tau * tau * ab
-            close += int(np.sum(np.abs(pair_ratio - tau) <= 2.0**-19 + 2.0**-18 * tau))
+            close += int(np.sum(np.abs(pair_ratio - tau) <= 2.0**-18 + 2.0**-12 * tau))
             if not np.any(rotate_now):
                 continue
             rotated += int(rotate_now.sum())

@@ -284,3 +284,22 @@ def test_run_job_error_outcomes():
     memory[0:64] = jm.Desc(**{**desc.__dict__, "rec_addr": 0x4008}).image()
     assert jm.run_job(read, 0).footprint() == []
     assert jm.run_job(read, 0).comp_status == jm.status_word(jm.ST_REJECTED, 9)
+
+
+# the wide rounding of the model against the bit-exact arithmetic library
+
+def test_wide_rounding_matches_bit_exact_library():
+    rng = np.random.default_rng(21)
+    arith = jm.Arith(True)
+    scale = 2.0 ** rng.integers(-30, 30, size=(4, 400))
+    a = jm.wide(rng.standard_normal(400) * scale[0]) + 1j * jm.wide(rng.standard_normal(400) * scale[1])
+    b = jm.wide(rng.standard_normal(400) * scale[2]) + 1j * jm.wide(rng.standard_normal(400) * scale[3])
+    products = arith.cmul(a, b)
+    sums = arith.add(a, b)
+    for k in range(400):
+        pa, pb = fp.complex_to_cwide(a[k]), fp.complex_to_cwide(b[k])
+        assert fp.cwide_to_complex(fp.cmul(pa, pb)) == products[k]
+        assert fp.cwide_to_complex(fp.cadd(pa, pb)) == sums[k]
+        real = fp.float_to_wide(float(b[k].real))
+        assert fp.wide_to_float(fp.wide_mul(real, fp.float_to_wide(float(a[k].real)))) == \
+            arith.rmul(b[k].real, a[k]).real

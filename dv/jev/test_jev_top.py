@@ -107,7 +107,9 @@ async def test_small_sizes(dut):
 async def test_large_sizes(dut):
     bench = await fresh(dut)
     await bench.start()
-    jobs = [random_job(bench, 30 + m, m, sweeps=2, name=f"M {m}") for m in (63, 64)]
+    # B_out above 32 needs a second exponent beat
+    jobs = [random_job(bench, 30 + m, m, sweeps=2, b_max=b_max, name=f"M {m}, B_max {b_max}")
+            for m, b_max in ((63, 40), (64, 64))]
     report(await bench.run_jobs(jobs))
     bench.assert_clean()
 
