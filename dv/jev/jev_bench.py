@@ -333,6 +333,16 @@ class Bench:
         b = await port.b_channel.recv()
         return AxiResp(int(b.bresp))
 
+    # a read of any address, unaligned too, as one AR; the master's own read splits unaligned ones
+    async def read_raw(self, addr):
+        port = self.axil.read_if
+        ar = port.ar_channel._transaction_obj()
+        ar.araddr = addr
+        ar.arprot = 0
+        await port.ar_channel.send(ar)
+        r = await port.r_channel.recv()
+        return int(r.rdata), AxiResp(int(r.rresp))
+
     async def start(self):
         await self.write_ok(REG_IRQ_EN, 1)
         await self.write_ok(REG_CTRL, 1)

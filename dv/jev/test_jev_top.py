@@ -54,7 +54,7 @@ async def test_registers(dut):
     assert not problems, "after writes to read-only registers: " + "; ".join(problems)
 
     # an unaligned address reaches its word
-    assert await bench.read_ok(REG_BUILD + 2) == jm.BUILD_VALUE
+    assert await bench.read_raw(REG_BUILD + 2) == (jm.BUILD_VALUE, AxiResp.OKAY)
 
     # misaligned push refused, ERROR[1] set and cleared by a write of one
     assert await bench.push(0x1020) == AxiResp.SLVERR
@@ -73,12 +73,19 @@ async def test_registers(dut):
     assert await bench.read_ok(REG_IRQ_EN) == 1
     assert await bench.write_strobed(REG_PUSH, 0x40, 0x0) == AxiResp.OKAY
     assert await bench.read_ok(REG_QLEVEL) == 0
-    # a push whose strobe drops the low byte takes it as zero, so 0x12345 becomes 0x12300 (misaligned)
-    # and 0x2340 becomes 0x2300 (aligned)
-    assert await bench.write_strobed(REG_PUSH, 0x00012345, 0xE) == AxiResp.SLVERR
-    assert await bench.write_strobed(REG_PUSH, 0x00002340, 0xE) == AxiResp.OKAY
+    # a push whose strobe drops the low byte takes it as zero: 0x2345 would be refused, 0x2300 is not
+    assert await bench.write_strobed(REG_PUSH, 0x00002345, 0xE) == AxiResp.OKAY
     assert await bench.read_ok(REG_QLEVEL) == 1
     assert await bench.read_ok(REG_STATUS) == 0
+    assert await bench.read_ok(REG_ERROR) == 0
+
+    # the descriptor there is all zero: rejected for M, record at address 0
+    bench.port.clear()
+    await bench.start()
+    got = await bench.collect(1, 5000)
+    assert got == [(0, jm.status_word(jm.ST_REJECTED, jm.RJ_M))], f"completion {got}"
+    assert bench.port.ar and bench.port.ar[0][1] == 0x2300, f"descriptor read at {bench.port.ar[:1]}"
+    assert sorted(bench.ram.written) == list(range(64)), "record of the zero descriptor"
     bench.assert_clean()
 
 
