@@ -818,3 +818,110 @@ clean clone on commits b8af6af and 8ec7c18, and ``make synth`` and ``make accura
 their end on b8af6af, with the two missed targets listed in the README's known issues.
 ``make pnr`` passed on commit 58fca9e, whose RTL, constraints, layout scripts and gate-level tests
 are those of the release.
+
+Jacobi engine
+-------------
+
+The engine ``ust_jev`` is verified at its ports against a reference model written from the
+interface specification (section Jacobi engine). The model (``dv/jev/jev_model.py``) runs a job
+from its descriptor and R image: validation and reject reasons, the load with its scaling,
+conjugation, flush below 2^-126 and NOT_PSD flag, the circle ordering, the threshold test, the
+rotation rule with its c = 1 rule, the stopping rule, the norms, the ranking with ties by index,
+the beam rule, the fraction, the eigenvector scaling and block-floating conversion, the record
+and the status. It runs once in float64 and once with the wide format's rounding at every
+product, sum, Gram entry, c and s where the engine rounds. The float64 truth is
+``scipy.linalg.eigh`` of the loaded A.
+
+Model tests
+~~~~~~~~~~~
+
+``make model-test-jev`` runs in ``make test``. It checks that every step of the ordering is a
+set of disjoint pairs and that every pair meets exactly once per sweep for every M from 2 to 64,
+that a rotation leaves the pair orthogonal and its energy unchanged in both arithmetics, the
+sign and c = 1 rules, the load of scaled, conjugated and flushed elements, every reject reason
+and its precedence, the beam rule against a bit-exact recount, the column conversion, the
+model's wide rounding against the bit-exact arithmetic library, and the model against eigh on
+random covariances at S = 15. The checker of the top-level tests is tested on the model's own
+output and on thirteen faults planted in it (a wrong tag, reason, e_max, eigenvalue, order,
+vector, exponent, B_out or fraction, a stray or missing byte, a status bit and a rotation count),
+each of which it must report, and on planted faults of the command order.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``make test-jev`` (in ``make test``) drives ``ust_jev`` through the register port with an
+AXI4-Lite master and serves its memory port with an AXI RAM model that answers SLVERR on chosen
+byte ranges. On every job the testbench checks:
+
+- every descriptor completes exactly once, in push order, with the model's tag, code and reason;
+- the bytes written are exactly the job's footprint (the B_out exponent bytes and columns, the M
+  eigenvalues, the record), no byte outside any job is written, and bytes whose strobe is off are
+  driven as zero;
+- every burst is INCR, full width, at most 16 beats, ID 0, ``axcache`` 0011, and never crosses
+  4 KB, the five commands come in order with each starting after every response of the one
+  before, and no more than 8 bursts are outstanding;
+- the record against the model: e_max exactly, the sweeps run and rotations exactly unless the
+  model met a pair within its margin of the threshold, exactly one of CONVERGED and NOT_CONVERGED
+  and its agreement with the rotation count, the ratio against tau;
+- B_out and the fraction bit for bit from the emitted eigenvalues by the beam rule;
+- the eigenvalues non-increasing and within 2^-14 lambda_max of the model's;
+- every emitted column normalized (largest mantissa from 16384 to 32767) or zero with exponent
+  zero, a zero column exactly where the eigenvalue is zero and RANK_DEFICIENT is set;
+- every emitted eigenvector inside the span of the model's columns whose eigenvalues lie within
+  2^-11 lambda_max of its own, which compares repeated eigenvalues as subspaces;
+- the emitted eigenvectors orthonormal (E^H E - I within 2^-11, off the diagonal within
+  2^-11 + tau) when the job converged or the model's own columns are orthonormal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``test_registers``
+     - reset values, SLVERR on unlisted addresses, ignored writes of read-only registers, an
+       unaligned read, a misaligned push, partial strobes, a push with no strobe and one whose
+       strobe drops the low byte
+   * - ``test_small_sizes``
+     - M = 2, 3, 4, rank 1, the identity and a diagonal matrix (one sweep, no rotation),
+       repeated eigenvalues, the zero matrix
+   * - ``test_large_sizes``
+     - M = 63 with B_max = 40 and M = 64 with B_max = M, two sweeps
+   * - ``test_size_sequence``
+     - M = 64, then 63, then 40 (design review JR-1)
+   * - ``test_numeric_corners``
+     - a 60 dB spread, an indefinite R (NOT_PSD), tau = 0 with sweep limits 1 and 8, B_max = M,
+       the energy rule choosing 1, B_max and a middle value, rows quantized apart (non-Hermitian A)
+   * - ``test_vector_parts``
+     - eigenvectors whose largest part is the last element, and largest parts just below and
+       just above 1/2, at 1 - 2^-17 and just above 1/4 (design review JR-5)
+   * - ``test_rejects_then_good``
+     - every reject reason, each followed by a good job
+   * - ``test_bus_errors``
+     - SLVERR on the descriptor, on R, on the exponent beat and on an element beat of the
+       eigenvectors, on the eigenvalues and on the record, each followed by a good job
+   * - ``test_backpressure``
+     - random stalls on all five memory channels and on the register port's B and R, two seeds
+   * - ``test_full_queue``
+     - 16 pushes, a 17th refused with SLVERR and ``ERROR[0]``, then all 16 in order
+   * - ``test_register_collisions``
+     - a write of one to ``IRQ_STATUS[0]``, reads of ``IRQ_STATUS`` and ``COMP_POP``, a push to a
+       full queue and a clear of ``ENABLE``, each swept over the cycles around a completion
+   * - ``test_reset_mid_sweep``
+     - reset in the first sweep of an M = 64 job, ready and valid signals low in reset, a read of
+       ``ID`` valid in the first cycle after reset, no write after it, then jobs at M = 40 and 7
+
+Targets
+~~~~~~~
+
+``make perf-jev`` runs the latency jobs (M = 64 and M = 32, S = 8, tau = 0, B_max = 16, f = 0, no
+backpressure), checks each against the model, and prints the cycles from the descriptor AR
+handshake to the record's B response with the phases seen at the port: descriptor, load, compute
+(last R beat of R to the first AW of the eigenvectors) and stores. Lane utilization is inside the
+engine and is not measured at the ports.
+
+``make accuracy-jev`` runs the accuracy campaign of the specification on the engine: 200 seeded
+covariances (M from 2 to 64, rank from 1 to M, spread up to 60 dB, about one in five with
+repeated eigenvalues), S = 8 and tau = 2^-16, each checked against the model as above and
+against eigh by the bounds of Engine accuracy, with the misses printed as a list and counted by
+bound. ``JEV_SEEDS=0-4`` runs a few seeds. ``make accuracy-jev-model`` runs the same campaign on
+the model alone.
