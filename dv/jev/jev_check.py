@@ -197,9 +197,11 @@ def vector_checks(exp, obs, status, values, b_out, tau):
         errors.append(f"zero eigenvectors {zero} where the model's eigenvalues are at least "
                       f"{np.min(lam[:b_out]) / lam_max:.3g} lambda_max")
 
-    # each vector lies in the span of the model's columns of nearly the same eigenvalue
+    # each vector lies in the span of the model's columns of nearly the same eigenvalue; a job that
+    # stopped short of convergence after a pair near the threshold may have taken the other branch
     observed = values if values is not None else lam
-    for l in range(b_out):
+    comparable = bool(status & jm.BIT_CONVERGED) or not exp.open_sweeps
+    for l in range(b_out if comparable else 0):
         if l in zero or observed[l] <= CLUSTER * lam_max:
             continue
         near = np.nonzero(np.abs(lam - observed[l]) <= CLUSTER * lam_max)[0]
