@@ -79,11 +79,26 @@ async def test_registers(dut):
     assert await bench.read_ok(REG_STATUS) == 0
     assert await bench.read_ok(REG_ERROR) == 0
 
-    # the descriptor there is all zero: rejected for M, record at address 0
+    # the descriptor there is all zero: rejected for M, record at address 0. With IRQ_EN clear the
+    # completion sets IRQ_STATUS[0] but leaves irq low
+    await bench.write_ok(REG_IRQ_EN, 0)
     bench.port.clear()
-    await bench.start()
-    got = await bench.collect(1, 5000)
+    await bench.write_ok(REG_CTRL, 1)
+    for _ in range(100):
+        if await bench.read_ok(REG_STATUS) & 0x8:
+            break
+        await ClockCycles(dut.clk, 20)
+    assert await bench.read_ok(REG_STATUS) == 0xC
+    assert await bench.read_ok(REG_IRQ_STATUS) == 1
+    assert not bench.port.irq_high, "irq rose with IRQ_EN clear"
+    await bench.write_ok(REG_IRQ_EN, 1)
+    assert bit(dut.irq) == 1
+    await bench.write_ok(REG_IRQ_STATUS, 1)
+    assert bit(dut.irq) == 0 and await bench.read_ok(REG_IRQ_STATUS) == 0
+    assert await bench.read_ok(REG_COMP_STATUS) == jm.status_word(jm.ST_REJECTED, jm.RJ_M)
+    got = await bench.pop_all()
     assert got == [(0, jm.status_word(jm.ST_REJECTED, jm.RJ_M))], f"completion {got}"
+    assert await bench.read_ok(REG_COMP_POP) == 0 and await bench.read_ok(REG_COMP_STATUS) == 0
     assert bench.port.ar and bench.port.ar[0][1] == 0x2300, f"descriptor read at {bench.port.ar[:1]}"
     assert sorted(bench.ram.written) == list(range(64)), "record of the zero descriptor"
     bench.assert_clean()
@@ -253,6 +268,8 @@ async def test_full_queue(dut):
     assert await bench.read_ok(REG_QLEVEL) == jm.QUEUE_DEPTH
     await bench.write_ok(REG_ERROR, 0x1)
     await bench.write_ok(REG_CTRL, 1)
+    await ClockCycles(dut.clk, 30)
+    assert await bench.read_ok(REG_STATUS) & 0x1, "busy clear while the first job runs"
     got = await bench.collect(jm.QUEUE_DEPTH, 20_000)
     report(bench.check(jobs[:-1], expected[:-1], got))
     assert await bench.read_ok(REG_STATUS) == 0x4
