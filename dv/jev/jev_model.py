@@ -243,6 +243,12 @@ def cwide(z):
     return bf.round_cplx(z, 24)
 
 
+def extended(x):
+    """24 significant bits, nearest even, with no flush or saturation."""
+    mant, expo = np.frexp(np.asarray(x, dtype=np.float64))
+    return np.ldexp(np.rint(mant * 2.0**24) / 2.0**24, expo)
+
+
 class Arith:
     """float64, or the wide format's rounding at each step where the engine rounds."""
 
@@ -271,7 +277,17 @@ class Arith:
         return self.c(a + b)
 
 
-def rotation(alpha, beta, gamma):
+def test_values(alpha, beta, gamma, tau, rounded):
+    """g, t p and d of the threshold test and the c = 1 rule, rounded once each at the extended
+    range when the engine's rounding is modelled."""
+    r = extended if rounded else (lambda x: x)
+    g = r(r(gamma.real**2) + r(gamma.imag**2))
+    tp = r(tau * tau) * r(alpha * beta)
+    d = r(beta - alpha)
+    return g, tp, d
+
+
+def rotation(alpha, beta, gamma, rounded=False):
     """Exact c and s of the rotation rule for arrays of alpha, beta, gamma (gamma nonzero)."""
     d = beta - alpha
     g2 = np.abs(gamma) ** 2
@@ -279,7 +295,8 @@ def rotation(alpha, beta, gamma):
     q = 1.0 / np.sqrt(2 * h * (h + np.abs(d)))
     c = (h + np.abs(d)) * q
     s = np.where(d >= 0, 1.0, -1.0) * 2 * q * gamma
-    c = np.where(4 * g2 < C_ONE_LIMIT * d * d, 1.0, c)
+    g, _, d_test = test_values(alpha, beta, gamma, 0.0, rounded)
+    c = np.where(4 * g < C_ONE_LIMIT * d_test * d_test, 1.0, c)
     return c, s
 
 
@@ -386,13 +403,14 @@ def sweeps(a, m, desc, arith, tau):
             with np.errstate(divide="ignore", invalid="ignore"):
                 pair_ratio = np.where(ab > 0, np.sqrt(g2) / np.sqrt(np.where(ab > 0, ab, 1.0)), 0.0)
             ratio = max(ratio, float(pair_ratio.max()))
-            rotate_now = g2 > tau * tau * ab
+            g, tp, _ = test_values(alpha, beta, gamma, tau, arith.rounded)
+            rotate_now = g > tp
             close += int(np.sum(np.abs(pair_ratio - tau) <= 2.0**-18 + 2.0**-12 * tau))
             if not np.any(rotate_now):
                 continue
             rotated += int(rotate_now.sum())
             idx = np.nonzero(rotate_now)[0]
-            c, s = rotation(alpha[idx], beta[idx], gamma[idx])
+            c, s = rotation(alpha[idx], beta[idx], gamma[idx], arith.rounded)
             c = arith.r(c)
             s = arith.c(s)
             new_p, new_q = rotate(a_p[:, idx], a_q[:, idx], c, s, arith)
