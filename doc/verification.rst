@@ -1009,3 +1009,60 @@ B_max, that the exponent bytes past B_out - 1 are zero, that RANK_DEFICIENT matc
 eigenvalues, and that the results hold after done. It was run in a simulation of ``ust_jout``
 alone with a scratch testbench, which is not kept: 60 jobs of M from 2 to 64 passed, and a copy
 of the design with the tie order reversed made it fail.
+
+Sweep core testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``make test-jrot`` and ``make test-jrot-order`` run ``ust_jseq``, ``ust_jrot`` and ``ust_jmem``
+together (``dv/unit/jrot``, top ``tb_jcore``) with the bound checkers of the three units. The
+testbench loads A through the load write port and stands in for ``ust_jang`` and ``ust_jout``:
+it answers each Gram request after a set latency with (c, s) from its own float64 evaluation of
+the specification's rotation rule, rounded to wide, and supplies ``jout_order``, ``jout_inv`` and
+B_out for the scale pass, returning credits after random delays. Its model
+(``jcore_model.py``) holds the column store, applies the same rotations with the lane arithmetic
+of the arithmetic rules, and forms the Gram sums by the fused definition of the
+microarchitecture, both bit for bit. On every job the testbench checks:
+
+- every Gram request (pair, pad flag, alpha, beta, gamma) in order, bit for bit;
+- every sweep step's pairs against the arrangement rule, and every pair of columns meeting exactly
+  once in each sweep;
+- no read of a slice whose write is in flight, and no written slice with a nonzero element at or
+  above M;
+- the record fields (sweeps run, rotations and largest ratio of the last sweep, CONVERGED) against
+  the stopping rule applied to the testbench's own rotations;
+- every norm request (column, alpha, largest part) and every eigenvector slice of the scale pass,
+  bit for bit, and never more than four slices without credit;
+- for a converged job scaled by one, the column norms against ``numpy.linalg.eigvalsh`` of the
+  loaded matrix within 2^-14 lambda_max;
+- a cycle watchdog on every job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``test_small_sizes``
+     - M = 2 to 9, eight sweeps at the default threshold, each converged and checked against the
+       eigenvalues (M' = 2 and the last pair of every step)
+   * - ``test_order_every_size``
+     - one sweep at tau = 0 at every even M' from 2 to 64 (``make test-jrot-order``)
+   * - ``test_masking``
+     - M = 13, 37 and 50 with nonzero data past M in every slice and column and in the pad
+       column's rows at or above M
+   * - ``test_latency_and_credits``
+     - rotation latency varying from 40 to 70 cycles, credits returned after up to 20 cycles,
+       rank 3 and rank 5 matrices, shuffled ranks, B_out below M and a zero 1/sigma
+   * - ``test_reset_mid_job``
+     - a reset 300 cycles into an M = 40 job, then an M = 9 job
+   * - ``test_step_period``
+     - step periods at M = 8, 16, 32, 48 and 64 with the rotation latency of ``ust_jang``, lane
+       utilization at M = 64 (at least 90%), eight sweeps at M = 32, and M = 32 with the rotation
+       unit ten cycles slower
+
+The checkers ``dv/checkers/jseq``, ``dv/checkers/jrot`` and ``dv/checkers/jmem`` assert that no
+slice is read while a write of it is in flight, that the k-th issue of pair i in the sweeps comes
+after the k-th rotation returned for pair i, that a returned rotation never overwrites one not
+yet used, that no more than four eigenvector slices are outstanding, that Gram requests come for
+pairs 0 to P-1 of every step in turn and that no step is owed one when the norm pass starts, that
+a rotation and a norm request never share a cycle, and that the load and the sweep never write in
+the same cycle.
