@@ -1066,3 +1066,11 @@ yet used, that no more than four eigenvector slices are outstanding, that Gram r
 pairs 0 to P-1 of every step in turn and that no step is owed one when the norm pass starts, that
 a rotation and a norm request never share a cycle, and that the load and the sweep never write in
 the same cycle.
+
+Two deliberate test bugs, each applied to a copy of one file and run with ``test_small_sizes``,
+were caught: a sequencer that issues a sweep pair without waiting for its rotation failed
+``a_rotation_ready`` at the first pair of step 1, and lanes that take the bubble's second Gram
+operand from the wrong held slot failed the testbench's Gram comparison at pass 1.
+
+At the top level (``make perf-jev``, with ``ust_jang`` answering after 34 cycles) the latency jobs
+took 68,313 cycles at M = 64 and 17,159 at M = 32, against 75,000 and 24,000.
