@@ -1246,8 +1246,8 @@ Sequencer
 ``ust_jseq`` keeps the arrangement t[0..31], b[0..31] in flops and moves it at the end of every
 sweep step by the rule of the specification. A pair is issued whole: its 2 or 4 reads go out on
 consecutive cycles, each with an operation word for ``ust_jrot`` (below). A sweep pair i is
-issued only when three conditions hold in the same cycle: its rotation is in the table, and
-neither of its columns is marked in the scoreboard.
+issued only when its rotation is in the table and neither of its columns is marked in the
+scoreboard.
 
 The rotation table holds (c, s) for 2 x 32 pairs, one half per step parity, with a valid bit per
 entry. Results of ``ust_jang`` arrive in request order, which is pair order within a step, so the
