@@ -7,8 +7,9 @@ JROT_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/
 UNIT_TESTS += test-jrot test-jrot-order
 .PHONY: test-jrot test-jrot-order
 test-jrot: export COCOTB_TEST_FILTER = ^(?!.*test_order_every_size)
+# the three units start from random state, so that none relies on initial values
 test-jrot:
-	$(call sim_cocotb,$(ROOT)/build/jrot,tb_jcore,+incdir+$(ROOT)/rtl/include $(JROT_SOURCES),test_jrot,$(ROOT)/dv/unit/jrot)
+	$(call sim_cocotb,$(ROOT)/build/jrot,tb_jcore,+incdir+$(ROOT)/rtl/include $(JROT_SOURCES),test_jrot,$(ROOT)/dv/unit/jrot,$(call sim_random_state,ust_jseq,8) $(call sim_random_state,ust_jrot,8) $(call sim_random_state,ust_jmem,8))
 
 test-jrot-order: export COCOTB_TEST_FILTER = .*test_order_every_size
 test-jrot-order:
