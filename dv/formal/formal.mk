@@ -9,6 +9,12 @@ FORMAL_TASKS := \
   ust_ctl_fifo:comp:induction \
   ust_ctl_fifo:small:induction \
   ust_ctl_fifo:queue_cover:cover \
+  ust_ctl_fifo:jqueue:induction \
+  ust_ctl_fifo:jcomp:induction \
+  ust_jctl:prove:induction \
+  ust_jctl:cover:cover \
+  ust_jdma_wlen:prove:induction \
+  ust_jdma_wlen:cover:cover \
   ust_ctl:prove:induction \
   ust_ctl:cover:cover \
   ust_dma_burst:safety:induction \

@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL --top ust_jdma_wlen_formal ust_jdma_wlen.v ust_jdma_wlen_formal.sv
+prep -top ust_jdma_wlen_formal
+
+[files]
+../../rtl/jev/dma/ust_jdma_wlen.v
+ust_jdma_wlen_formal.sv
