@@ -1,7 +1,7 @@
 TOP_TESTS += model-test-jev test-jev
 
 JEV_PYTHONPATH := $(ROOT)/dv/jev:$(ROOT)/dv/model
-JEV_SOURCES := -F $(ROOT)/dv/jev/sim_jev.f
+JEV_SOURCES := -F $(ROOT)/dv/sim_jev.f
 JEV_SEEDS ?= 0-199
 
 .PHONY: model-test-jev test-jev perf-jev accuracy-jev accuracy-jev-model

@@ -405,7 +405,13 @@ def sweeps(a, m, desc, arith, tau):
             ratio = max(ratio, float(pair_ratio.max()))
             g, tp, _ = test_values(alpha, beta, gamma, tau, arith.rounded)
             rotate_now = g > tp
-            close += int(np.sum(np.abs(pair_ratio - tau) <= 2.0**-18 + 2.0**-12 * tau))
+            # the engine's c and s may each be 2^-21 off, which moves the ratio of a pair by up to
+            # about 2^-20 times the ratio of the largest column norm to the pair's smaller one
+            amax = float(max(alpha.max(), beta.max()))
+            with np.errstate(divide="ignore", invalid="ignore"):
+                grade = np.where(np.minimum(alpha, beta) > 0, np.sqrt(amax / np.minimum(alpha, beta)), np.inf)
+            margin = 2.0**-18 + 2.0**-12 * tau + 2.0**-18 * grade
+            close += int(np.sum(np.abs(pair_ratio - tau) <= margin))
             if not np.any(rotate_now):
                 continue
             rotated += int(rotate_now.sum())

@@ -1,2 +1,0 @@
--F ../../rtl/ust_jev.f
--F ../../rtl/ram/sim/sim.f
