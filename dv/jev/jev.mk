@@ -4,10 +4,10 @@ JEV_PYTHONPATH := $(ROOT)/dv/jev:$(ROOT)/dv/model
 JEV_SOURCES := -F $(ROOT)/dv/sim_jev.f
 JEV_SEEDS ?= 0-199
 
-.PHONY: model-test-jev test-jev perf-jev accuracy-jev accuracy-jev-model
+.PHONY: model-test-jev test-jev test-jev-long perf-jev accuracy-jev accuracy-jev-model
 
-model-test-jev test-jev perf-jev accuracy-jev accuracy-jev-model: export OPENBLAS_NUM_THREADS = 1
-model-test-jev test-jev perf-jev accuracy-jev accuracy-jev-model: export OMP_NUM_THREADS = 1
+model-test-jev test-jev test-jev-long perf-jev accuracy-jev accuracy-jev-model: export OPENBLAS_NUM_THREADS = 1
+model-test-jev test-jev test-jev-long perf-jev accuracy-jev accuracy-jev-model: export OMP_NUM_THREADS = 1
 perf-jev accuracy-jev accuracy-jev-model: export JEV_SEEDS := $(JEV_SEEDS)
 
 # pytest exits 5 when it collects nothing, which fails the recipe as any other non-zero code
@@ -18,14 +18,19 @@ model-test-jev:
 test-jev:
 	$(call sim_cocotb,$(ROOT)/build/jev,ust_jev,$(JEV_SOURCES),test_jev_top,$(JEV_PYTHONPATH))
 
+# full-size jobs of several sweeps, outside CI for their run time
+test-jev-long:
+	$(call sim_cocotb,$(ROOT)/build/jev-long,ust_jev,$(JEV_SOURCES),test_jev_long,$(JEV_PYTHONPATH))
+
 # the latency targets, printed with their phases in build/jev-perf/sim.log
 perf-jev:
 	$(call sim_cocotb,$(ROOT)/build/jev-perf,ust_jev,$(JEV_SOURCES),test_jev_perf,$(JEV_PYTHONPATH))
 	@grep -h "cycles from the descriptor AR" $(ROOT)/build/jev-perf/sim.log | sed 's/.*test_jev_perf *//'
 
-# the accuracy campaign; JEV_SEEDS=0-4 runs a few seeds
+# the accuracy campaign; JEV_SEEDS=0-4 runs a few seeds, and JEV_SHARD names the build folder of
+# one of several runs side by side
 accuracy-jev:
-	$(call sim_cocotb,$(ROOT)/build/jev-accuracy,ust_jev,$(JEV_SOURCES),test_jev_accuracy,$(JEV_PYTHONPATH))
+	$(call sim_cocotb,$(ROOT)/build/jev-accuracy$(JEV_SHARD),ust_jev,$(JEV_SOURCES),test_jev_accuracy,$(JEV_PYTHONPATH))
 
 accuracy-jev-model:
 	cd $(ROOT)/dv/jev && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=$(JEV_PYTHONPATH) $(PYTHON) accuracy_model.py

@@ -403,6 +403,7 @@ class Bench:
         self.ram.written.clear()
         self.port.clear()
         expected = [self.load(job) for job in jobs]
+        self.last_expected = expected
         for job in jobs:
             resp = await self.push(job.addr("desc"))
             if push_check:

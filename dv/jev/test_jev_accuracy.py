@@ -51,7 +51,7 @@ async def test_accuracy_campaign(dut):
         job = bench.place(Job(r=case["r"], sweeps=jm.SWEEPS_DEFAULT, tau=jm.TAU_DEFAULT, b_max=case["b_max"],
                               frac=bf.wide_bits(case["frac"]), tag=seed, name=f"seed {seed}"))
         failures += await bench.run_jobs([job], limit=400_000)
-        exp = bench.load(job)
+        exp = bench.last_expected[0]
         found = observed_misses(bench, job, exp)
         model = jm.accuracy_misses(exp)
         bench.log.info("seed %d: M %d, rank %d, spread %.1f dB, repeats %d: %s (model: %s)", seed, case["m"],

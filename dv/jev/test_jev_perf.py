@@ -20,7 +20,7 @@ async def test_latency(dut):
         job = bench.place(Job(r=jc.covariance(rng, m, spread_db=30), sweeps=8, tau=0, b_max=16, frac=0,
                               tag=m, name=f"latency M {m}"))
         failures += await bench.run_jobs([job])
-        exp = bench.load(job)
+        exp = bench.last_expected[0]
         phase = jk.phases(exp, bench.port, job.addr("desc"))
         bench.log.info("M %d: %d cycles from the descriptor AR to the record's B (target %d): descriptor %d, "
                        "load %d, compute %d, stores %d", m, phase["total"], TARGETS[m], phase["descriptor"],

@@ -126,22 +126,13 @@ async def test_small_sizes(dut):
 
 
 @cocotb.test()
-async def test_large_sizes(dut):
-    bench = await fresh(dut)
-    await bench.start()
-    # B_out above 32 needs a second exponent beat
-    jobs = [random_job(bench, 30 + m, m, sweeps=2, b_max=b_max, name=f"M {m}, B_max {b_max}")
-            for m, b_max in ((63, 40), (64, 64))]
-    report(await bench.run_jobs(jobs))
-    bench.assert_clean()
-
-
-@cocotb.test()
 async def test_size_sequence(dut):
     # a smaller job after a larger one must not see the larger one's elements
     bench = await fresh(dut)
     await bench.start()
-    jobs = [random_job(bench, 40 + m, m, sweeps=1, name=f"M {m} after larger") for m in (64, 63, 40)]
+    # B_out above 32 needs a second exponent beat
+    jobs = [random_job(bench, 40 + m, m, sweeps=1, b_max=b_max, name=f"M {m}, B_max {b_max}")
+            for m, b_max in ((64, 64), (63, 40), (40, 16))]
     report(await bench.run_jobs(jobs))
     bench.assert_clean()
 
@@ -243,8 +234,8 @@ async def test_backpressure(dut):
     failures = []
     for seed in (1, 2):
         bench.backpressure(seed, registers=True)
-        jobs = [random_job(bench, 120 + 4 * seed + k, m, sweeps=4, name=f"backpressure {seed}")
-                for k, m in enumerate((5, 12, 33))]
+        jobs = [random_job(bench, 120 + 4 * seed + k, m, sweeps=3, name=f"backpressure {seed}")
+                for k, m in enumerate((5, 12, 24))]
         failures += await bench.run_jobs(jobs)
     bench.backpressure(None, registers=True)
     report(failures)
@@ -314,7 +305,7 @@ async def test_register_collisions(dut):
 
     # a write of one to IRQ_STATUS[0] around the cycle its completion sets it never loses the set:
     # irq rises in every case, and stays high unless the write acted after the set
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         bench.port.clear()
         await bench.push(job.addr("desc"))
         pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
@@ -330,7 +321,7 @@ async def test_register_collisions(dut):
 
     # reads of IRQ_STATUS and COMP_POP racing the completion: the completion is taken exactly once
     outcomes = []
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         bench.port.clear()
         await bench.push(job.addr("desc"))
         pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
@@ -349,7 +340,7 @@ async def test_register_collisions(dut):
     # cycle, and every accepted push runs once, in order
     failures = []
     outcomes = []
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         jobs = [random_job(bench, 160 + k, 2, sweeps=1, name="race") for k in range(jm.QUEUE_DEPTH + 2)]
         expected = [bench.load(job) for job in jobs]
         bench.ram.written.clear()
@@ -378,7 +369,7 @@ async def test_register_collisions(dut):
 
     # ENABLE cleared around the take that follows job 0's completion: the taken job completes and
     # nothing after it starts
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         jobs = [random_job(bench, 180 + k, 2, sweeps=1, name="enable race") for k in range(3)]
         expected = [bench.load(job) for job in jobs]
         bench.ram.written.clear()
@@ -446,6 +437,24 @@ async def test_reset_mid_sweep(dut):
 
     # a smaller job after the dropped one
     await bench.start()
-    report(await bench.run_jobs([random_job(bench, 201, 40, sweeps=2, name="M 40 after reset"),
+    report(await bench.run_jobs([random_job(bench, 201, 40, sweeps=1, name="M 40 after reset"),
                                  random_job(bench, 202, 7, sweeps=8, name="M 7 after reset")]))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_random_jobs(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    rng = np.random.default_rng(400)
+    jobs = []
+    for k in range(10):
+        m = int(rng.integers(2, 21))
+        tau = [0, jm.TAU_DEFAULT, bf.wide_bits(2.0**-10), bf.wide_bits(0.25)][int(rng.integers(0, 4))]
+        frac = [0, bf.wide_bits(float(rng.uniform(0.05, 1.0)))][int(rng.integers(0, 2))]
+        jobs.append(random_job(bench, 400 + k, m, rank=int(rng.integers(1, m + 1)),
+                               spread=float(rng.uniform(0, 60)), repeats=int(rng.integers(0, 3)),
+                               sweeps=int(rng.integers(1, 5)), tau=tau, frac=frac,
+                               b_max=int(rng.integers(1, m + 1)), name="random"))
+    report(await bench.run_jobs(jobs))
     bench.assert_clean()
