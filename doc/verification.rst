@@ -884,10 +884,9 @@ byte ranges. On every job the testbench checks:
    * - ``test_small_sizes``
      - M = 2, 3, 4, rank 1, the identity and a diagonal matrix (one sweep, no rotation),
        repeated eigenvalues, the zero matrix
-   * - ``test_large_sizes``
-     - M = 63 with B_max = 40 and M = 64 with B_max = M, two sweeps
    * - ``test_size_sequence``
-     - M = 64, then 63, then 40 (design review JR-1)
+     - M = 64 with B_max = M, then M = 63 with B_max = 40, then M = 40, one sweep each (design
+       review JR-1)
    * - ``test_numeric_corners``
      - a 60 dB spread, an indefinite R (NOT_PSD), tau = 0 with sweep limits 1 and 8, B_max = M,
        the energy rule choosing 1, B_max and a middle value, rows quantized apart (non-Hermitian A)
@@ -909,6 +908,12 @@ byte ranges. On every job the testbench checks:
    * - ``test_reset_mid_sweep``
      - reset in the first sweep of an M = 64 job, ready and valid signals low in reset, a read of
        ``ID`` valid in the first cycle after reset, no write after it, then jobs at M = 40 and 7
+   * - ``test_random_jobs``
+     - ten jobs on a fixed seed with M up to 20 and random rank, spread, repeats, sweep limit,
+       tau, f and B_max
+
+``make test-jev-long`` runs outside CI: M = 63 with B_max = 40 and M = 64 with B_max = M for
+three sweeps, and jobs at M = 64 and at M = 48 (rank 12, 60 dB) with a sweep limit of 15.
 
 Targets
 ~~~~~~~
