@@ -1,13 +1,13 @@
-TOP_TESTS += model-test-jev test-jev
+TOP_TESTS += model-test-jev test-jev perf-jev-32
 
 JEV_PYTHONPATH := $(ROOT)/dv/jev:$(ROOT)/dv/model
 JEV_SOURCES := -F $(ROOT)/dv/sim_jev.f
 JEV_SEEDS ?= 0-199
 
-.PHONY: model-test-jev test-jev test-jev-long perf-jev accuracy-jev accuracy-jev-model
+.PHONY: model-test-jev test-jev test-jev-long perf-jev perf-jev-32 accuracy-jev accuracy-jev-model
 
-model-test-jev test-jev test-jev-long perf-jev accuracy-jev accuracy-jev-model: export OPENBLAS_NUM_THREADS = 1
-model-test-jev test-jev test-jev-long perf-jev accuracy-jev accuracy-jev-model: export OMP_NUM_THREADS = 1
+model-test-jev test-jev test-jev-long perf-jev perf-jev-32 accuracy-jev accuracy-jev-model: export OPENBLAS_NUM_THREADS = 1
+model-test-jev test-jev test-jev-long perf-jev perf-jev-32 accuracy-jev accuracy-jev-model: export OMP_NUM_THREADS = 1
 perf-jev accuracy-jev accuracy-jev-model: export JEV_SEEDS := $(JEV_SEEDS)
 
 # pytest exits 5 when it collects nothing, which fails the recipe as any other non-zero code
@@ -22,10 +22,13 @@ test-jev:
 test-jev-long:
 	$(call sim_cocotb,$(ROOT)/build/jev-long,ust_jev,$(JEV_SOURCES),test_jev_long,$(JEV_PYTHONPATH))
 
-# the latency targets, printed with their phases in build/jev-perf/sim.log
-perf-jev:
-	$(call sim_cocotb,$(ROOT)/build/jev-perf,ust_jev,$(JEV_SOURCES),test_jev_perf,$(JEV_PYTHONPATH))
-	@grep -h "cycles from the descriptor AR" $(ROOT)/build/jev-perf/sim.log | sed 's/.*test_jev_perf *//'
+# the latency targets, printed with their phases; CI measures the M = 32 job, whose run is short
+perf-jev: export JEV_PERF_SIZES = 32 64
+perf-jev-32: export JEV_PERF_SIZES = 32
+
+perf-jev perf-jev-32:
+	$(call sim_cocotb,$(ROOT)/build/$@,ust_jev,$(JEV_SOURCES),test_jev_perf,$(JEV_PYTHONPATH))
+	@grep -h "cycles from the descriptor AR" $(ROOT)/build/$@/sim.log | sed 's/.*cocotb.ust_jev *//'
 
 # the accuracy campaign; JEV_SEEDS=0-4 runs a few seeds, and JEV_SHARD names the build folder of
 # one of several runs side by side

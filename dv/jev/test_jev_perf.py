@@ -1,3 +1,5 @@
+import os
+
 import numpy as np
 
 import cocotb
@@ -15,7 +17,8 @@ async def test_latency(dut):
     await bench.start()
     misses = []
     failures = []
-    for m in (32, 64):
+    sizes = [int(m) for m in os.environ.get("JEV_PERF_SIZES", "32 64").split()]
+    for m in sizes:
         rng = np.random.default_rng(300 + m)
         job = bench.place(Job(r=jc.covariance(rng, m, spread_db=30), sweeps=8, tau=0, b_max=16, frac=0,
                               tag=m, name=f"latency M {m}"))
