@@ -442,6 +442,48 @@ async def test_reset_mid_sweep(dut):
     bench.assert_clean()
 
 
+async def reset_when(bench, condition, what):
+    """Pushes a job, pulls rst_n low once condition() holds, and checks the engine after reset."""
+    dut = bench.dut
+    job = random_job(bench, 210 + len(what), 24, sweeps=1, name=f"dropped during {what}")
+    bench.load(job)
+    bench.ram.written.clear()
+    bench.port.clear()
+    assert await bench.push(job.addr("desc")) == AxiResp.OKAY
+    for _ in range(100_000):
+        if condition():
+            break
+        await RisingEdge(dut.clk)
+    else:
+        raise AssertionError(f"watchdog: {what} never came")
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    areas = [(job.addr("vec"), job.addr("vec") + 64 + 4 * 24 * 24), (job.addr("val"), job.addr("val") + 4 * 24),
+             (job.addr("rec"), job.addr("rec") + 64)]
+    stray = [a for a in bench.ram.written if not any(lo <= a < hi for lo, hi in areas)]
+    assert not stray, f"reset during {what}: bytes written outside the job's areas, first {min(stray):#x}"
+    bench.ram.written.clear()
+    value, resp = await release_with_read(bench)
+    assert resp == AxiResp.OKAY and value == jm.ID_VALUE, f"ID read after reset gave {value:#x} {resp}"
+    await ClockCycles(dut.clk, 1000)
+    assert not bench.ram.written, f"{len(bench.ram.written)} bytes written after the reset"
+    assert await bench.read_ok(REG_COMP_POP) == 0 and bit(dut.irq) == 0
+    bench.log.info("reset during %s at cycle %d", what, bench.cycle)
+    await bench.start()
+    report(await bench.run_jobs([random_job(bench, 220 + len(what), 6, sweeps=3, name=f"good after {what}")]))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    # half of the R beats in, then the first W beat of the eigenvector store, then the record's AW
+    await reset_when(bench, lambda: len(bench.port.r) >= 2 + 37, "the R read")
+    await reset_when(bench, lambda: len(bench.port.w) >= 1, "the eigenvector store")
+    await reset_when(bench, lambda: len(bench.port.aw) >= 5, "the stores' last bursts")
+    bench.assert_clean()
+
+
 @cocotb.test()
 async def test_random_jobs(dut):
     bench = await fresh(dut)
