@@ -500,3 +500,31 @@ async def test_random_jobs(dut):
                                b_max=int(rng.integers(1, m + 1)), name="random"))
     report(await bench.run_jobs(jobs))
     bench.assert_clean()
+
+
+@cocotb.test()
+async def test_mixed_queue(dut):
+    # rejects, bus errors and good jobs queued together under backpressure retire in push order
+    bench = await fresh(dut)
+    await bench.start()
+    bench.backpressure(7, registers=True)
+    jobs = []
+    for k in range(12):
+        job = random_job(bench, 500 + k, 3 + k % 6, sweeps=2, name=f"mixed {k}")
+        kind = k % 6
+        if kind == 1:
+            job.sweeps = 0
+        elif kind == 2:
+            bench.ram.error_ranges.append((job.addr("desc") + 40, job.addr("desc") + 41))
+        elif kind == 3:
+            bench.ram.error_ranges.append((job.addr("r") + 64, job.addr("r") + 65))
+        elif kind == 4:
+            bench.ram.error_ranges.append((job.addr("val"), job.addr("val") + 1))
+        elif kind == 5:
+            job.overrides["rec"] = job.addr("rec") + 4
+        jobs.append(job)
+    failures = await bench.run_jobs(jobs)
+    bench.ram.error_ranges.clear()
+    bench.backpressure(None, registers=True)
+    report(failures)
+    bench.assert_clean()
