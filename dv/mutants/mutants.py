@@ -16,8 +16,6 @@ import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 
 # shares of the 30 across the units
@@ -27,6 +25,42 @@ SEED = 20261220
 # The first draw left 14 of the 30 rows in control logic, so a later draw adds control rows
 # alone, on a seed of its own, until half of the table is control.
 CONTROL_SEED = 20261221
+
+# The Jacobi engine keeps 30 rows of its own in a table of its own, drawn on a seed of its own from
+# its units' folders under rtl/jev. Each row runs the test that reaches its unit soonest: the
+# rotation unit's testbench, the sweep core's testbench of ust_jseq, ust_jrot and ust_jmem, the
+# DMA testbench of ust_jdma with ust_jctl, and the engine's top-level tests for ust_jout.
+# ust_jmem has no share, because every line of it that holds an operator of the list is a wire
+# declaration, which the draw leaves out.
+JEV_SHARES = {"jang": 6, "jout": 4, "jseq": 4, "jrot": 6, "jmem": 0, "jctl": 5, "jdma": 5}
+JEV_SEED = 20261222
+JEV_CONTROL_SEED = 20261223
+JEV_FOLDERS = {"jang": "ang", "jout": "out", "jseq": "seq", "jrot": "rot", "jmem": "mem",
+               "jctl": "ctl", "jdma": "dma"}
+JEV_TESTS = {"jang": "test-jang", "jout": "test-jev", "jseq": "test-jrot", "jrot": "test-jrot",
+             "jmem": "test-jrot", "jctl": "test-jdma", "jdma": "test-jdma"}
+
+BLOCKS = {
+    "precoder": {"table": "mutants.tsv", "ci_units": "ci_units.txt", "shares": SHARES,
+                 "seed": SEED, "folder": lambda unit: os.path.join("rtl", unit),
+                 "test": lambda unit: f"test-{unit}", "prefix": "", "eqy": "eqy",
+                 "control_seed": CONTROL_SEED},
+    "jev": {"table": "mutants_jev.tsv", "ci_units": "ci_units_jev.txt", "shares": JEV_SHARES,
+            "seed": JEV_SEED, "folder": lambda unit: os.path.join("rtl", "jev", JEV_FOLDERS[unit]),
+            "test": lambda unit: JEV_TESTS[unit], "prefix": "jev-", "eqy": "eqy_jev",
+            "control_seed": JEV_CONTROL_SEED},
+}
+BLOCK = BLOCKS["precoder"]
+TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
+CI_UNITS = os.path.join(ROOT, "dv", "mutants", BLOCK["ci_units"])
+
+
+def select_block(name):
+    global BLOCK, TABLE, CI_UNITS
+    BLOCK = BLOCKS[name]
+    TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
+    CI_UNITS = os.path.join(ROOT, "dv", "mutants", BLOCK["ci_units"])
+
 
 # fixed operator list, tried in this order on the expression part of a line
 OPERATORS = [
@@ -111,10 +145,12 @@ def excluded_lines(lines):
     return excluded
 
 
-def shuffled(lines, count, tag, seed=SEED):
+def shuffled(lines, count, tag, seed=None):
     """Draw count lines with shuf, seeded so the draw is repeatable."""
     if not lines or count <= 0:
         return []
+    if seed is None:
+        seed = BLOCK["seed"]
     source = f"/tmp/mutant-seed-{seed}-{tag}"
     with open(source, "wb") as handle:
         handle.write((f"{seed}{tag}" * 4096).encode())
@@ -125,13 +161,15 @@ def shuffled(lines, count, tag, seed=SEED):
 
 
 def unit_files(unit):
-    listing = os.path.join(ROOT, "rtl", unit, f"{unit}.f")
+    """The unit's own sources; shared modules that its list names from other folders are left out."""
+    folder = BLOCK["folder"](unit)
+    listing = os.path.join(ROOT, folder, f"{os.path.basename(folder)}.f")
     names = []
     with open(listing) as handle:
         for entry in handle:
             entry = entry.strip()
-            if entry.endswith(".v"):
-                names.append(os.path.join("rtl", unit, entry))
+            if entry.endswith(".v") and "/" not in entry:
+                names.append(os.path.join(folder, entry))
     return names
 
 
@@ -155,7 +193,7 @@ def new_row(row_id, unit, kind, pick):
     with open(os.path.join(ROOT, name)) as handle:
         text = handle.read().splitlines()[int(number) - 1]
     return {"id": str(row_id), "unit": unit, "kind": kind, "file": name, "line": number,
-            "old": text.strip(), "new": mutate(text).strip(), "test": f"test-{unit}",
+            "old": text.strip(), "new": mutate(text).strip(), "test": BLOCK["test"](unit),
             "status": "drawn"}
 
 
@@ -163,18 +201,19 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
-    units = args.units or list(SHARES)
+    shares = BLOCK["shares"]
+    units = args.units or list(shares)
     if args.control:
         return draw_control(rows, taken, next_id, units, args.control)
     for unit in units:
         have = [row for row in rows if row["unit"] == unit]
-        share = SHARES[unit] - len(have)
+        share = shares[unit] - len(have)
         if share <= 0:
             print(f"draw: {unit} has its share, skipped")
             continue
         pools = line_pools(unit, taken)
         have_control = sum(row["kind"] == "control" for row in have)
-        control = max(0, (SHARES[unit] + 1) // 2 - have_control)
+        control = max(0, (shares[unit] + 1) // 2 - have_control)
         control = min(control, share)
         picks = shuffled(pools["control"], control, unit + "c")
         picks += shuffled(pools["data"], share - len(picks), unit + "d")
@@ -198,7 +237,7 @@ def draw_control(rows, taken, next_id, units, count):
         for pick in line_pools(unit, taken)["control"]:
             owner[pick] = unit
             pool.append(pick)
-    picks = shuffled(pool, count, "control-" + "-".join(units), CONTROL_SEED)
+    picks = shuffled(pool, count, "control-" + "-".join(units), BLOCK["control_seed"])
     if len(picks) < count:
         print(f"draw: only {len(picks)} control lines left in {' '.join(units)}")
         return 1
@@ -255,7 +294,7 @@ def locate(lines, row):
 
 
 def run_one(row, timeout):
-    target = os.path.join(ROOT, "build", "mutants", row["id"])
+    target = os.path.join(ROOT, "build", "mutants", BLOCK["prefix"] + row["id"])
     copy_tree(target)
     path = os.path.join(target, row["file"])
     with open(path) as handle:
@@ -293,8 +332,8 @@ def job_server():
 
 # The tests by the longest mutant run measured on each, so that the longest runs start first. A
 # user mutant that stalls the core runs to the testbench's watchdog, about three minutes.
-TEST_ORDER = ["test-user", "test-dma", "test-chol", "test-lib", "test-mac", "test-ctl", "test-mem",
-              "test-pwr"]
+TEST_ORDER = ["test-jev", "test-jrot", "test-user", "test-dma", "test-chol", "test-jdma", "test-jang",
+              "test-lib", "test-mac", "test-ctl", "test-mem", "test-pwr"]
 OWN_JOB = threading.Lock()
 
 
@@ -384,7 +423,7 @@ def named_jobs(row):
 def proof_on_record(row):
     """A proved row still names a line that stands in the tree and its committed jobs."""
     for name in named_jobs(row):
-        if not os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", name)):
+        if not os.path.exists(os.path.join(ROOT, "dv", "mutants", BLOCK["eqy"], name)):
             return f"not proved (no job {name})"
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.read().split("\n")
@@ -400,10 +439,10 @@ def prove(args):
 
 
 def prove_row(row, jobs, timeout):
-    config = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row['id']}.eqy")
+    config = os.path.join(ROOT, "dv", "mutants", BLOCK["eqy"], f"{row['id']}.eqy")
     if not os.path.exists(config):
         return "not proved (no equivalence job)"
-    target = os.path.join(ROOT, "build", "mutants", f"prove-{row['id']}")
+    target = os.path.join(ROOT, "build", "mutants", f"prove-{BLOCK['prefix']}{row['id']}")
     if os.path.exists(target):
         shutil.rmtree(target)
     os.makedirs(target)
@@ -482,6 +521,8 @@ def prove_assumption(target, name, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="precoder",
+                        help="the block whose table is drawn or run")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("units", nargs="*")
@@ -498,6 +539,7 @@ def main():
     prove_parser.add_argument("--timeout", type=int, default=1800)
     prove_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    select_block(args.block)
     return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
