@@ -908,6 +908,13 @@ byte ranges. On every job the testbench checks:
    * - ``test_reset_mid_sweep``
      - reset in the first sweep of an M = 64 job, ready and valid signals low in reset, a read of
        ``ID`` valid in the first cycle after reset, no write after it, then jobs at M = 40 and 7
+   * - ``test_reset_mid_traffic``
+     - reset with half of the R beats in, after the first W beat of the eigenvector store and
+       during the last bursts of the stores, each with no byte outside the job's three areas
+       before it, a read of ``ID`` in the first cycle after it, no write after it and a good job
+   * - ``test_mixed_queue``
+     - twelve jobs queued at once under backpressure: good jobs, rejects, read errors on the
+       descriptor and on R, a write error on the eigenvalues and a misaligned record address
    * - ``test_random_jobs``
      - ten jobs on a fixed seed with M up to 20 and random rank, spread, repeats, sweep limit,
        tau, f and B_max
@@ -921,8 +928,9 @@ Targets
 ``make perf-jev`` runs the latency jobs (M = 64 and M = 32, S = 8, tau = 0, B_max = 16, f = 0, no
 backpressure), checks each against the model, and prints the cycles from the descriptor AR
 handshake to the record's B response with the phases seen at the port: descriptor, load, compute
-(last R beat of R to the first AW of the eigenvectors) and stores. Lane utilization is inside the
-engine and is not measured at the ports.
+(last R beat of R to the first AW of the eigenvectors) and stores. ``make perf-jev-32``, which is
+part of ``make test``, runs the M = 32 job only. Lane utilization is inside the engine and is not
+measured at the ports.
 
 ``make accuracy-jev`` runs the accuracy campaign of the specification on the engine: 200 seeded
 covariances (M from 2 to 64, rank from 1 to M, spread up to 60 dB, about one in five with
