@@ -4,8 +4,10 @@ import numpy as np
 
 import cocotb
 
+import bf
 import jev_cases as jc
 import jev_check as jk
+import jev_model as jm
 from jev_bench import Bench, Job, report
 
 TARGETS = {64: 75_000, 32: 24_000}
@@ -28,6 +30,13 @@ async def test_latency(dut):
         bench.log.info("M %d: %d cycles from the descriptor AR to the record's B (target %d): descriptor %d, "
                        "load %d, compute %d, stores %d", m, phase["total"], TARGETS[m], phase["descriptor"],
                        phase["load"], phase["compute"], phase["stores"])
+        # eight sweeps at tau = 0 carry any bias of the rotations into every norm (design review JR-4)
+        values = np.array([bf.wide_value(w) for w in bench.observe(exp).eig_words])
+        truth = jm.truth(exp.a_loaded)[0]
+        drift = float(np.max(np.abs(values - truth)) / truth[0])
+        bench.log.info("M %d: eigenvalues within %.3g lambda_max of eigh (bound 2^-14 = %.3g)", m, drift, 2.0**-14)
+        if drift > 2.0**-14:
+            failures.append(f"M {m}: eigenvalues {drift:.3g} lambda_max from eigh after {exp.sweeps_run} sweeps")
         if phase["total"] > TARGETS[m]:
             misses.append(f"M {m}: {phase['total']} cycles against {TARGETS[m]}")
     report(failures + misses)
