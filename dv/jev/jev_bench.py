@@ -333,6 +333,24 @@ class Bench:
         b = await port.b_channel.recv()
         return AxiResp(int(b.bresp))
 
+    # a write with its W beat sent a number of cycles after its AW, or before it when negative
+    async def write_skewed(self, addr, value, skew):
+        port = self.axil.write_if
+        aw = port.aw_channel._transaction_obj()
+        aw.awaddr = addr
+        aw.awprot = 0
+        w = port.w_channel._transaction_obj()
+        w.wdata = value
+        w.wstrb = 0xF
+        first, second = (port.aw_channel, aw), (port.w_channel, w)
+        if skew < 0:
+            first, second = second, first
+        await first[0].send(first[1])
+        await ClockCycles(self.dut.clk, abs(skew))
+        await second[0].send(second[1])
+        b = await port.b_channel.recv()
+        return AxiResp(int(b.bresp))
+
     # a read of any address, unaligned too, as one AR; the master's own read splits unaligned ones
     async def read_raw(self, addr):
         port = self.axil.read_if

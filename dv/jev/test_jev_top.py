@@ -53,6 +53,13 @@ async def test_registers(dut):
     problems = await reset_values_hold(bench)
     assert not problems, "after writes to read-only registers: " + "; ".join(problems)
 
+    # AW and W in either order, apart or together
+    for skew in (-5, -1, 0, 1, 5):
+        value = 1 if skew % 2 else 0
+        assert await bench.write_skewed(REG_IRQ_EN, value, skew) == AxiResp.OKAY
+        assert await bench.read_ok(REG_IRQ_EN) == value, f"IRQ_EN write with W {skew} cycles after AW"
+    await bench.write_ok(REG_IRQ_EN, 0)
+
     # an unaligned address reaches its word
     assert await bench.read_raw(REG_BUILD + 2) == (jm.BUILD_VALUE, AxiResp.OKAY)
 
