@@ -1371,7 +1371,7 @@ carry chain of that length does not fit in one cycle of this library at the slow
 
    * - stage
      - cycles
-   * - Gram input register (operand select, mask)
+   * - Gram input register, one copy of x and y for the norms and one for gamma
      - 1
    * - partial products, exponent sums
      - 1
@@ -1383,10 +1383,12 @@ carry chain of that length does not fit in one cycle of this library at the slow
      - 1
    * - final add, low and high halves
      - 2
-   * - group combine: order, shift and low add, high add (again for the slices when M > 32)
-     - 3 (6)
-   * - magnitude, normalize, round
-     - 3
+   * - group combine: order, shift, low add, high add (again for the slices when M > 32)
+     - 4 (8)
+   * - choice of the one-slice or two-slice sum
+     - 1
+   * - magnitude, leading zeros, normalize, round
+     - 4
    * - request register
      - 1
 
@@ -1407,18 +1409,18 @@ read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 3
    * - rotation lane, second half
      - 12
    * - Gram sums, from the lane output to ``jrot_gram_valid``
-     - 14
+     - 17
    * - ``ust_jang``, request to result
      - 34
    * - table write, issue decision, read register
      - 2
    * - total
-     - 64
+     - 67
 
 A step is three cycles longer than the chain, the offset of that read from the start of the
-step, so it takes 67 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
+step, so it takes 70 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
 adds one cycle a step, 248 cycles in eight sweeps at M = 32. Above M = 32 the second slice adds
-two cycles of lane input and three of slice combine, and from M = 40 the lane work of P + 1
+two cycles of lane input and four of slice combine, and from M = 40 the lane work of P + 1
 pairs, 4 (P + 1) cycles, is the longer. The sequencer spends one further cycle between two steps
 of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these step periods
 with its stand-in for ``ust_jang`` answering after 34 cycles:
@@ -1430,7 +1432,7 @@ with its stand-in for ``ust_jang`` answering after 34 cycles:
      - cycles a step
      - lane utilization over the sweeps
    * - 8, 16, 32
-     - 67
+     - 70
      - 
    * - 48
      - 101
@@ -1439,9 +1441,9 @@ with its stand-in for ``ust_jang`` answering after 34 cycles:
      - 133
      - 96.3%
 
-With the stand-in 10 cycles slower the step at M = 32 takes 77 cycles. Eight sweeps at M = 32
-and tau = 0 take 16,581 cycles of steps, and the core run from ``jctl_run_start`` to the last
-eigenvector slice of a 32-column scale pass takes 16,984 cycles. The load, the ranking and the
+With the stand-in 10 cycles slower the step at M = 32 takes 80 cycles. Eight sweeps at M = 32
+and tau = 0 take 17,322 cycles of steps, and the core run from ``jctl_run_start`` to the last
+eigenvector slice of a 32-column scale pass takes 17,734 cycles. The load, the ranking and the
 stores of a whole job are not part of that figure.
 
 Rotation unit

@@ -376,7 +376,7 @@ module ust_jrot (
   reg g_last;
   reg [HALF_W-1:0] g_x;
   reg [HALF_W-1:0] g_y;
-  reg [TAG_W-1:0] g_tag;
+  reg g_norm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,7 +393,7 @@ module ust_jrot (
       g_last <= out_last;
       g_x <= gram_x & out_half_keep_x;
       g_y <= gram_y & out_half_keep_x;
-      g_tag <= {out_mode, gram_pad, gram_pair, gram_colx, gram_coly};
+      g_norm <= (out_mode == UST_JMODE_NORM);
     end
   end
 
@@ -409,14 +409,14 @@ module ust_jrot (
   ) u_gram (
       .clk(clk),
       .rst_n(rst_n),
-      .gram_in_valid(g_valid),
-      .gram_in_half(g_half),
-      .gram_in_slice(g_slice),
-      .gram_in_last(g_last),
+      .gram_in_valid(gram_take),
+      .gram_in_half(out_half),
+      .gram_in_slice(out_slice),
+      .gram_in_last(out_last),
       .gram_in_two(rot_two),
-      .gram_in_x(g_x),
-      .gram_in_y(g_y),
-      .gram_in_tag(g_tag),
+      .gram_in_x(gram_x & out_half_keep_x),
+      .gram_in_y(gram_y & out_half_keep_x),
+      .gram_in_tag({out_mode, gram_pad, gram_pair, gram_colx, gram_coly}),
       .gram_out_valid(gram_out_valid),
       .gram_out_alpha(gram_out_alpha),
       .gram_out_beta(gram_out_beta),
@@ -466,7 +466,6 @@ module ust_jrot (
     end
   endfunction
 
-  wire g_norm = (g_tag[TAG_W-1-:2] == UST_JMODE_NORM);
   reg mid_valid;
   reg mid_first;
   reg mid_last;

@@ -50,40 +50,49 @@ module ust_jrot_comb (
     comb_small_s1 <= comb_a_big ? comb_b_sum : comb_a_sum;
   end
 
-  // stage 2: shift the smaller partial, rounding towards minus infinity, and add the low halves
+  // stage 2: shift the smaller partial, rounding towards minus infinity
+  reg [EXP_W-1:0] comb_exp_s2;
+  reg [SUM_W-1:0] comb_big_s2;
+  reg [SUM_W-1:0] comb_small_s2;
+
+  always @(posedge clk) begin
+    comb_exp_s2   <= comb_exp_s1;
+    comb_big_s2   <= comb_big_s1;
+    comb_small_s2 <= comb_small_s1 >>> comb_shift_s1;
+  end
+
+  // stages 3 and 4: add, low half then high half
   localparam LOW_W = SUM_W / 2;
   localparam HIGH_W = SUM_W - LOW_W;
 
-  wire [SUM_W-1:0] comb_shifted = comb_small_s1 >>> comb_shift_s1;
-  wire [LOW_W:0] comb_low = {1'b0, comb_big_s1[LOW_W-1:0]} + {1'b0, comb_shifted[LOW_W-1:0]};
+  wire [LOW_W:0] comb_low = {1'b0, comb_big_s2[LOW_W-1:0]} + {1'b0, comb_small_s2[LOW_W-1:0]};
 
-  reg [EXP_W-1:0] comb_exp_s2;
-  reg [LOW_W-1:0] comb_low_s2;
-  reg comb_low_carry_s2;
-  reg [HIGH_W-1:0] comb_big_high_s2;
-  reg [HIGH_W-1:0] comb_small_high_s2;
-
-  always @(posedge clk) begin
-    comb_exp_s2 <= comb_exp_s1;
-    comb_low_s2 <= comb_low[LOW_W-1:0];
-    comb_low_carry_s2 <= comb_low[LOW_W];
-    comb_big_high_s2 <= comb_big_s1[SUM_W-1:LOW_W];
-    comb_small_high_s2 <= comb_shifted[SUM_W-1:LOW_W];
-  end
-
-  // stage 3: add the high halves
   reg [EXP_W-1:0] comb_exp_s3;
-  reg signed [SUM_W-1:0] comb_sum_s3;
+  reg [LOW_W-1:0] comb_low_s3;
+  reg comb_low_carry_s3;
+  reg [HIGH_W-1:0] comb_big_high_s3;
+  reg [HIGH_W-1:0] comb_small_high_s3;
 
   always @(posedge clk) begin
     comb_exp_s3 <= comb_exp_s2;
-    comb_sum_s3 <= {
-      comb_big_high_s2 + comb_small_high_s2 + {{(HIGH_W - 1) {1'b0}}, comb_low_carry_s2},
-      comb_low_s2
+    comb_low_s3 <= comb_low[LOW_W-1:0];
+    comb_low_carry_s3 <= comb_low[LOW_W];
+    comb_big_high_s3 <= comb_big_s2[SUM_W-1:LOW_W];
+    comb_small_high_s3 <= comb_small_s2[SUM_W-1:LOW_W];
+  end
+
+  reg [EXP_W-1:0] comb_exp_s4;
+  reg signed [SUM_W-1:0] comb_sum_s4;
+
+  always @(posedge clk) begin
+    comb_exp_s4 <= comb_exp_s3;
+    comb_sum_s4 <= {
+      comb_big_high_s3 + comb_small_high_s3 + {{(HIGH_W - 1) {1'b0}}, comb_low_carry_s3},
+      comb_low_s3
     };
   end
 
-  assign comb_exp = comb_exp_s3;
-  assign comb_sum = comb_sum_s3;
+  assign comb_exp = comb_exp_s4;
+  assign comb_sum = comb_sum_s4;
 
 endmodule

@@ -30,7 +30,7 @@ module ust_jrot_gram (
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
   localparam DOT_LAT = 6;
-  localparam COMB_LAT = 3;
+  localparam COMB_LAT = 4;
   localparam QUANTS = 4;
   localparam Q_ALPHA = 0;
   localparam Q_BETA = 1;
@@ -54,7 +54,46 @@ module ust_jrot_gram (
   output [TAG_W-1:0] gram_out_tag;
   output gram_busy;
 
+  // Input register, with one copy of each operand for the norms and one for gamma, so that no
+  // operand bit drives the multipliers of more than two dot products. Keep stops synthesis from
+  // merging the copies.
+  reg in_valid;
+  reg in_two;
+  reg in_half;
+  reg in_slice;
+  reg in_last;
+  reg [TAG_W-1:0] in_tag;
+  (* keep *) reg [LANES*UST_CWIDE_W-1:0] in_x_norm;
+  (* keep *) reg [LANES*UST_CWIDE_W-1:0] in_y_norm;
+  (* keep *) reg [LANES*UST_CWIDE_W-1:0] in_x_cross;
+  (* keep *) reg [LANES*UST_CWIDE_W-1:0] in_y_cross;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      in_two   <= 1'b0;
+    end else begin
+      in_valid <= gram_in_valid;
+      in_two   <= gram_in_two;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gram_in_valid) begin
+      in_half <= gram_in_half;
+      in_slice <= gram_in_slice;
+      in_last <= gram_in_last;
+      in_tag <= gram_in_tag;
+      in_x_norm <= gram_in_x;
+      in_y_norm <= gram_in_y;
+      in_x_cross <= gram_in_x;
+      in_y_cross <= gram_in_y;
+    end
+  end
+
   // operands: real parts in the low half of each term vector, imaginary in the high half
+  wire [TERMS*UST_WIDE_W-1:0] gram_x_norm;
+  wire [TERMS*UST_WIDE_W-1:0] gram_y_norm;
   wire [TERMS*UST_WIDE_W-1:0] gram_x_parts;
   wire [TERMS*UST_WIDE_W-1:0] gram_y_parts;
   wire [TERMS*UST_WIDE_W-1:0] gram_y_swap;
@@ -62,8 +101,14 @@ module ust_jrot_gram (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_parts
-      wire [UST_CWIDE_W-1:0] part_x = gram_in_x[lane*UST_CWIDE_W+:UST_CWIDE_W];
-      wire [UST_CWIDE_W-1:0] part_y = gram_in_y[lane*UST_CWIDE_W+:UST_CWIDE_W];
+      wire [UST_CWIDE_W-1:0] norm_x = in_x_norm[lane*UST_CWIDE_W+:UST_CWIDE_W];
+      wire [UST_CWIDE_W-1:0] norm_y = in_y_norm[lane*UST_CWIDE_W+:UST_CWIDE_W];
+      wire [UST_CWIDE_W-1:0] part_x = in_x_cross[lane*UST_CWIDE_W+:UST_CWIDE_W];
+      wire [UST_CWIDE_W-1:0] part_y = in_y_cross[lane*UST_CWIDE_W+:UST_CWIDE_W];
+      assign gram_x_norm[lane*UST_WIDE_W+:UST_WIDE_W] = norm_x[UST_WIDE_W-1:0];
+      assign gram_x_norm[(LANES+lane)*UST_WIDE_W+:UST_WIDE_W] = norm_x[UST_CWIDE_W-1:UST_WIDE_W];
+      assign gram_y_norm[lane*UST_WIDE_W+:UST_WIDE_W] = norm_y[UST_WIDE_W-1:0];
+      assign gram_y_norm[(LANES+lane)*UST_WIDE_W+:UST_WIDE_W] = norm_y[UST_CWIDE_W-1:UST_WIDE_W];
       assign gram_x_parts[lane*UST_WIDE_W+:UST_WIDE_W] = part_x[UST_WIDE_W-1:0];
       assign gram_x_parts[(LANES+lane)*UST_WIDE_W+:UST_WIDE_W] = part_x[UST_CWIDE_W-1:UST_WIDE_W];
       assign gram_y_parts[lane*UST_WIDE_W+:UST_WIDE_W] = part_y[UST_WIDE_W-1:0];
@@ -79,8 +124,8 @@ module ust_jrot_gram (
 
   ust_jrot_dot u_dot_alpha (
       .clk(clk),
-      .dot_a(gram_x_parts),
-      .dot_b(gram_x_parts),
+      .dot_a(gram_x_norm),
+      .dot_b(gram_x_norm),
       .dot_neg({TERMS{1'b0}}),
       .dot_exp(dot_exp[Q_ALPHA]),
       .dot_sum(dot_sum[Q_ALPHA])
@@ -88,8 +133,8 @@ module ust_jrot_gram (
 
   ust_jrot_dot u_dot_beta (
       .clk(clk),
-      .dot_a(gram_y_parts),
-      .dot_b(gram_y_parts),
+      .dot_a(gram_y_norm),
+      .dot_b(gram_y_norm),
       .dot_neg({TERMS{1'b0}}),
       .dot_exp(dot_exp[Q_BETA]),
       .dot_sum(dot_sum[Q_BETA])
@@ -126,15 +171,15 @@ module ust_jrot_gram (
     if (!rst_n) begin
       dot_valid_pipe <= {DOT_LAT{1'b0}};
     end else begin
-      dot_valid_pipe <= {dot_valid_pipe[DOT_LAT-2:0], gram_in_valid};
+      dot_valid_pipe <= {dot_valid_pipe[DOT_LAT-2:0], in_valid};
     end
   end
 
   always @(posedge clk) begin
-    dot_half_pipe   <= {dot_half_pipe[DOT_LAT-2:0], gram_in_half};
-    dot_slice_pipe  <= {dot_slice_pipe[DOT_LAT-2:0], gram_in_slice};
-    dot_last_pipe   <= {dot_last_pipe[DOT_LAT-2:0], gram_in_last};
-    dot_tag_pipe[0] <= gram_in_tag;
+    dot_half_pipe   <= {dot_half_pipe[DOT_LAT-2:0], in_half};
+    dot_slice_pipe  <= {dot_slice_pipe[DOT_LAT-2:0], in_slice};
+    dot_last_pipe   <= {dot_last_pipe[DOT_LAT-2:0], in_last};
+    dot_tag_pipe[0] <= in_tag;
     for (stage = 1; stage < DOT_LAT; stage = stage + 1) begin
       dot_tag_pipe[stage] <= dot_tag_pipe[stage-1];
     end
@@ -211,10 +256,8 @@ module ust_jrot_gram (
       slice_valid_pipe  <= {COMB_LAT{1'b0}};
       column_valid_pipe <= {COMB_LAT{1'b0}};
     end else begin
-      slice_valid_pipe <= {slice_valid_pipe[COMB_LAT-2:0], dot_valid & dot_half};
-      column_valid_pipe <= {
-        column_valid_pipe[COMB_LAT-2:0], slice_valid && slice_last && gram_in_two
-      };
+      slice_valid_pipe  <= {slice_valid_pipe[COMB_LAT-2:0], dot_valid & dot_half};
+      column_valid_pipe <= {column_valid_pipe[COMB_LAT-2:0], slice_valid && slice_last && in_two};
     end
   end
 
@@ -239,9 +282,29 @@ module ust_jrot_gram (
     end
   end
 
-  // a one-slice column bypasses the slice combine
-  wire final_valid = gram_in_two ? column_valid : (slice_valid & slice_last);
-  wire [TAG_W-1:0] final_tag = gram_in_two ? column_tag : slice_tag;
+  // A one-slice column bypasses the slice combine. The choice is registered before the rounding,
+  // because its select fans out to every bit of the four sums.
+  wire final_valid = in_two ? column_valid : (slice_valid & slice_last);
+  reg sel_valid;
+  reg [TAG_W-1:0] sel_tag;
+  reg [EXP_W-1:0] sel_exp[0:QUANTS-1];
+  reg signed [SUM_W-1:0] sel_sum[0:QUANTS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid <= 1'b0;
+    end else begin
+      sel_valid <= final_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sel_tag <= in_two ? column_tag : slice_tag;
+    for (quant = 0; quant < QUANTS; quant = quant + 1) begin
+      sel_exp[quant] <= in_two ? column_exp[quant] : slice_exp[quant];
+      sel_sum[quant] <= in_two ? column_sum[quant] : slice_sum[quant];
+    end
+  end
 
   wire [UST_WIDE_W-1:0] round_y[0:QUANTS-1];
 
@@ -249,14 +312,14 @@ module ust_jrot_gram (
     for (q = 0; q < QUANTS; q = q + 1) begin : g_round
       ust_jrot_round u_round (
           .clk(clk),
-          .round_exp(gram_in_two ? column_exp[q] : slice_exp[q]),
-          .round_sum(gram_in_two ? column_sum[q] : slice_sum[q]),
+          .round_exp(sel_exp[q]),
+          .round_sum(sel_sum[q]),
           .round_y(round_y[q])
       );
     end
   endgenerate
 
-  localparam ROUND_LAT = 3;
+  localparam ROUND_LAT = 4;
   reg [ROUND_LAT-1:0] round_valid_pipe;
   reg [TAG_W-1:0] round_tag_pipe[0:ROUND_LAT-1];
 
@@ -264,12 +327,12 @@ module ust_jrot_gram (
     if (!rst_n) begin
       round_valid_pipe <= {ROUND_LAT{1'b0}};
     end else begin
-      round_valid_pipe <= {round_valid_pipe[ROUND_LAT-2:0], final_valid};
+      round_valid_pipe <= {round_valid_pipe[ROUND_LAT-2:0], sel_valid};
     end
   end
 
   always @(posedge clk) begin
-    round_tag_pipe[0] <= final_tag;
+    round_tag_pipe[0] <= sel_tag;
     for (stage = 1; stage < ROUND_LAT; stage = stage + 1) begin
       round_tag_pipe[stage] <= round_tag_pipe[stage-1];
     end
@@ -280,6 +343,8 @@ module ust_jrot_gram (
   assign gram_out_beta = round_y[Q_BETA];
   assign gram_out_gamma = {round_y[Q_IMAG], round_y[Q_REAL]};
   assign gram_out_tag = round_tag_pipe[ROUND_LAT-1];
-  assign gram_busy = |{dot_valid_pipe, slice_valid_pipe, column_valid_pipe, round_valid_pipe};
+  assign gram_busy = |{
+      in_valid, dot_valid_pipe, slice_valid_pipe, column_valid_pipe, sel_valid, round_valid_pipe
+  };
 
 endmodule

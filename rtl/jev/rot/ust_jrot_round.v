@@ -67,45 +67,58 @@ module ust_jrot_round (
     round_exp_s1  <= $signed({{(CALC_W - EXP_W) {1'b0}}, round_exp}) + EXP_OFFSET;
   end
 
-  // stage 2: normalize
-  wire [LZC_W-1:0] round_lzc = leading_zeros(round_mag_s1);
-
-  reg [MAG_W-1:0] round_norm_s2;
+  // stage 2: leading zeros
+  reg [MAG_W-1:0] round_mag_s2;
+  reg [LZC_W-1:0] round_lzc_s2;
   reg round_zero_s2;
   reg round_sign_s2;
   reg signed [CALC_W-1:0] round_exp_s2;
 
   always @(posedge clk) begin
-    round_norm_s2 <= round_mag_s1 << round_lzc;
+    round_mag_s2  <= round_mag_s1;
+    round_lzc_s2  <= leading_zeros(round_mag_s1);
     round_zero_s2 <= (round_mag_s1 == {MAG_W{1'b0}});
     round_sign_s2 <= round_sign_s1;
-    round_exp_s2  <= round_exp_s1 - $signed({{(CALC_W - LZC_W) {1'b0}}, round_lzc});
+    round_exp_s2  <= round_exp_s1;
   end
 
-  // stage 3: round to nearest even, flush and saturate
-  wire [MANT_W-1:0] round_mant = round_norm_s2[MAG_W-1-:MANT_W];
-  wire round_guard = round_norm_s2[MAG_W-1-MANT_W];
-  wire round_sticky = |round_norm_s2[MAG_W-2-MANT_W:0];
+  // stage 3: normalize
+  reg [MAG_W-1:0] round_norm_s3;
+  reg round_zero_s3;
+  reg round_sign_s3;
+  reg signed [CALC_W-1:0] round_exp_s3;
+
+  always @(posedge clk) begin
+    round_norm_s3 <= round_mag_s2 << round_lzc_s2;
+    round_zero_s3 <= round_zero_s2;
+    round_sign_s3 <= round_sign_s2;
+    round_exp_s3  <= round_exp_s2 - $signed({{(CALC_W - LZC_W) {1'b0}}, round_lzc_s2});
+  end
+
+  // stage 4: round to nearest even, flush and saturate
+  wire [MANT_W-1:0] round_mant = round_norm_s3[MAG_W-1-:MANT_W];
+  wire round_guard = round_norm_s3[MAG_W-1-MANT_W];
+  wire round_sticky = |round_norm_s3[MAG_W-2-MANT_W:0];
   wire round_up = round_guard & (round_sticky | round_mant[0]);
   wire [MANT_W:0] round_mant_rnd = {1'b0, round_mant} + {{MANT_W{1'b0}}, round_up};
-  wire signed [CALC_W-1:0] round_exp_rnd = round_exp_s2 + $signed(
+  wire signed [CALC_W-1:0] round_exp_rnd = round_exp_s3 + $signed(
       {{(CALC_W - 1) {1'b0}}, round_mant_rnd[MANT_W]}
   );
 
-  reg [UST_WIDE_W-1:0] round_y_s3;
+  reg [UST_WIDE_W-1:0] round_y_s4;
 
   always @(posedge clk) begin
-    if (round_zero_s2 || round_exp_rnd < EXP_MIN) begin
-      round_y_s3 <= {UST_WIDE_W{1'b0}};
+    if (round_zero_s3 || round_exp_rnd < EXP_MIN) begin
+      round_y_s4 <= {UST_WIDE_W{1'b0}};
     end else if (round_exp_rnd > EXP_MAX) begin
-      round_y_s3 <= {round_sign_s2, UST_WIDE_SAT[UST_WIDE_W-2:0]};
+      round_y_s4 <= {round_sign_s3, UST_WIDE_SAT[UST_WIDE_W-2:0]};
     end else begin
-      round_y_s3 <= {
-        round_sign_s2, round_exp_rnd[UST_EXP_W-1:0], round_mant_rnd[UST_WIDE_FRAC_W-1:0]
+      round_y_s4 <= {
+        round_sign_s3, round_exp_rnd[UST_EXP_W-1:0], round_mant_rnd[UST_WIDE_FRAC_W-1:0]
       };
     end
   end
 
-  assign round_y = round_y_s3;
+  assign round_y = round_y_s4;
 
 endmodule
