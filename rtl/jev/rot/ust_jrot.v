@@ -336,21 +336,43 @@ module ust_jrot (
     end
   end
 
-  // held columns, each waiting for its partner of the next step
-  reg [HALF_W-1:0] held_mem[0:4*UST_JHELD_SLOTS-1];
+  // held columns, each waiting for its partner of the next step; flops, word {slot, slice, half}
+  localparam HELD_WORDS = 4 * UST_JHELD_SLOTS;
+
+  wire [HALF_W-1:0] held_word[0:HELD_WORDS-1];
   reg [COL_W-1:0] held_col[0:UST_JHELD_SLOTS-1];
 
   wire held_use = out_sweep && rot_multi;
-  wire [1:0] held_wr_slot = (out_pair == {PAIR_W{1'b0}}) ? 2'd0 :
+  wire held_first = (out_pair == {PAIR_W{1'b0}});
+  wire [1:0] held_wr_slot = held_first ? 2'd0 :
       (out_pair == rot_pairs[PAIR_W-1:0] - 1'b1) ? rot_slot_extra : out_pair[1:0] + 2'd1;
   wire [1:0] held_rd_slot = out_bubble ? rot_slot_last : out_pair[1:0] - 2'd1;
 
+  genvar word;
+  generate
+    for (word = 0; word < HELD_WORDS; word = word + 1) begin : g_held
+      localparam [3:0] WORD_INDEX = word;
+      wire word_here = held_use && (out_slice == WORD_INDEX[1]) && (out_half == WORD_INDEX[0]);
+      wire word_p = word_here && (held_wr_slot == WORD_INDEX[3:2]);
+      wire word_q = word_here && held_first && (WORD_INDEX[3:2] == 2'd1);
+      reg [HALF_W-1:0] word_data;
+
+      always @(posedge clk) begin
+        if (word_q) begin
+          word_data <= lane_q_out;
+        end else if (word_p) begin
+          word_data <= lane_p_out;
+        end
+      end
+
+      assign held_word[word] = word_data;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (held_use) begin
-      held_mem[{held_wr_slot, out_slice, out_half}] <= lane_p_out;
       held_col[held_wr_slot] <= out_colp;
-      if (out_pair == {PAIR_W{1'b0}}) begin
-        held_mem[{2'd1, out_slice, out_half}] <= lane_q_out;
+      if (held_first) begin
         held_col[1] <= out_colq;
       end
     end
@@ -360,9 +382,9 @@ module ust_jrot (
   wire gram_direct = (out_mode != UST_JMODE_SWEEP) || !rot_multi;
   wire gram_take = out_valid && (out_mode != UST_JMODE_SCALE) &&
       (gram_direct ? !out_bubble : (out_bubble || out_pair != {PAIR_W{1'b0}}));
-  wire [HALF_W-1:0] gram_x = gram_direct ? lane_p_out : held_mem[{held_rd_slot, out_slice, out_half}];
+  wire [HALF_W-1:0] gram_x = gram_direct ? lane_p_out : held_word[{held_rd_slot, out_slice, out_half}];
   wire [HALF_W-1:0] gram_y = gram_direct ? lane_q_out :
-      out_bubble ? held_mem[{rot_slot_extra, out_slice, out_half}] : lane_q_out;
+      out_bubble ? held_word[{rot_slot_extra, out_slice, out_half}] : lane_q_out;
   wire [PAIR_W-1:0] gram_pair = gram_direct ? out_pair :
       out_bubble ? rot_pairs[PAIR_W-1:0] - 1'b1 : out_pair - 1'b1;
   wire [COL_W-1:0] gram_colx = gram_direct ? out_colp : held_col[held_rd_slot];
