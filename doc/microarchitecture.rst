@@ -1395,7 +1395,7 @@ carry chain of that length does not fit in one cycle of this library at the slow
 Dependence chain
 ^^^^^^^^^^^^^^^^
 
-Below M = 40 a sweep step is bound by the chain from pair 1 of step t to pair 0 of step t+1,
+Up to M = 36 a sweep step is bound by the chain from pair 1 of step t to pair 0 of step t+1,
 which needs the q column of pair 1. Counted from the cycle in which ``ust_jseq`` presents the
 read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 32:
 
@@ -1420,9 +1420,9 @@ read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 3
 A step is three cycles longer than the chain, the offset of that read from the start of the
 step, so it takes 70 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
 adds one cycle a step, 248 cycles in eight sweeps at M = 32. Above M = 32 the second slice adds
-two cycles of lane input and four of slice combine, and from M = 40 the lane work of P + 1
-pairs, 4 (P + 1) cycles, is the longer. The sequencer spends one further cycle between two steps
-of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these step periods
+two cycles of lane input and four of slice combine (78 cycles a step), and from M = 38 the lane
+work of P + 1 pairs, 4 (P + 1) cycles, is the longer. The sequencer spends one further cycle
+between two steps of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these step periods
 with its stand-in for ``ust_jang`` answering after 34 cycles:
 
 .. list-table::
