@@ -83,23 +83,40 @@ module ust_jrot (
   output reg [SLICE_W-1:0] jrot_vec_data;
   output jrot_idle;
 
-  // job shape
-  wire [DIM_W-1:0] rot_pairs = (jctl_job_m + 1'b1) >> 1;
-  wire rot_odd = jctl_job_m[0];
-  wire rot_two = (jctl_job_m > UST_JEV_SLICE);
-  wire rot_multi = (rot_pairs > 1);
-  wire [1:0] rot_slot_last = rot_pairs[1:0] - 2'd1;
-  wire [1:0] rot_slot_extra = rot_pairs[1:0] + 2'd1;
+  // Job shape, registered: M is stable for the whole job, and its masks would otherwise sit in
+  // front of every lane multiplier.
+  reg [DIM_W-1:0] rot_m;
+  reg [UST_JEV_SLICE-1:0] rot_keep[0:UST_JEV_SLICES-1];
 
-  // elements below M, per slice
-  wire [UST_JEV_SLICE-1:0] rot_keep[0:UST_JEV_SLICES-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_m <= {DIM_W{1'b0}};
+    end else begin
+      rot_m <= jctl_job_m;
+    end
+  end
+
   genvar element;
   generate
     for (element = 0; element < UST_JEV_SLICE; element = element + 1) begin : g_keep
-      assign rot_keep[0][element] = (element < jctl_job_m);
-      assign rot_keep[1][element] = (element + UST_JEV_SLICE < jctl_job_m);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rot_keep[0][element] <= 1'b0;
+          rot_keep[1][element] <= 1'b0;
+        end else begin
+          rot_keep[0][element] <= (element < jctl_job_m);
+          rot_keep[1][element] <= (element + UST_JEV_SLICE < jctl_job_m);
+        end
+      end
     end
   endgenerate
+
+  wire [DIM_W-1:0] rot_pairs = (rot_m + 1'b1) >> 1;
+  wire rot_odd = rot_m[0];
+  wire rot_two = (rot_m > UST_JEV_SLICE);
+  wire rot_multi = (rot_pairs > 1);
+  wire [1:0] rot_slot_last = rot_pairs[1:0] - 2'd1;
+  wire [1:0] rot_slot_extra = rot_pairs[1:0] + 2'd1;
 
   function [SLICE_W-1:0] mask_slice;
     input [SLICE_W-1:0] data;
@@ -390,7 +407,7 @@ module ust_jrot (
   wire [COL_W-1:0] gram_colx = gram_direct ? out_colp : held_col[held_rd_slot];
   wire [COL_W-1:0] gram_coly = gram_direct ? out_colq :
       out_bubble ? held_col[rot_slot_extra] : out_colq;
-  wire gram_pad = rot_odd && ({1'b0, gram_colx} == jctl_job_m || {1'b0, gram_coly} == jctl_job_m);
+  wire gram_pad = rot_odd && ({1'b0, gram_colx} == rot_m || {1'b0, gram_coly} == rot_m);
 
   reg g_valid;
   reg g_half;
@@ -578,7 +595,7 @@ module ust_jrot (
     end else begin
       jrot_gram_valid <= gram_out_valid && !out_norm;
       jrot_norm_valid <= out_norm || norm_y_pending;
-      norm_y_pending  <= out_norm && ({1'b0, out_tag_coly} < jctl_job_m);
+      norm_y_pending  <= out_norm && ({1'b0, out_tag_coly} < rot_m);
     end
   end
 
