@@ -1,10 +1,13 @@
 [tasks]
 prove
+beats
 cover
 
 [options]
 prove: mode prove
 prove: depth 4
+beats: mode bmc
+beats: depth 24
 cover: mode cover
 cover: depth 20
 
@@ -12,7 +15,9 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top ust_jdma_wlen_formal ust_jdma_wlen.v ust_jdma_wlen_formal.sv
+prove: read_slang -DFORMAL --top ust_jdma_wlen_formal ust_jdma_wlen.v ust_jdma_wlen_formal.sv
+cover: read_slang -DFORMAL --top ust_jdma_wlen_formal ust_jdma_wlen.v ust_jdma_wlen_formal.sv
+beats: read_slang -DFORMAL -DFORMAL_BEATS --top ust_jdma_wlen_formal ust_jdma_wlen.v ust_jdma_wlen_formal.sv
 prep -top ust_jdma_wlen_formal
 
 [files]

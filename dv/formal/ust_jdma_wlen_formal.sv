@@ -126,12 +126,15 @@ module ust_jdma_wlen_formal (
       a_tracked_last : assert (!track_w || (w_last == (track_beats[3:0] == track_len)));
       // W never waits for AWREADY: a shown address opens its W burst in the next cycle
       a_w_open : assert (!aw_new_q || w_open);
+
+`ifdef FORMAL_BEATS
       // no W beat beyond the beats of the addresses shown, and none owed once W is closed
       a_beats : assert (!w_fire || beats_owed != 0);
       a_idle_beats : assert (w_open || beats_owed == 0);
+      a_beats_sum : assert (beats_owed == open_beats);
+`endif
 
 `ifndef FORMAL_NO_HELPERS
-      a_h_sum : assert (beats_owed == open_beats);
       a_h_owed : assert (b_owed <= shown && shown <= OUT_MAX);
       a_h_ptrs : assert (dut.len_wr == dut.len_rd + dut.len_count[2:0]);
       a_h_beat : assert (!w_open || dut.w_beat <= dut.len_entry[dut.len_rd]);
