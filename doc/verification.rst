@@ -884,10 +884,9 @@ byte ranges. On every job the testbench checks:
    * - ``test_small_sizes``
      - M = 2, 3, 4, rank 1, the identity and a diagonal matrix (one sweep, no rotation),
        repeated eigenvalues, the zero matrix
-   * - ``test_large_sizes``
-     - M = 63 with B_max = 40 and M = 64 with B_max = M, two sweeps
    * - ``test_size_sequence``
-     - M = 64, then 63, then 40 (design review JR-1)
+     - M = 64 with B_max = M, then M = 63 with B_max = 40, then M = 40, one sweep each (design
+       review JR-1)
    * - ``test_numeric_corners``
      - a 60 dB spread, an indefinite R (NOT_PSD), tau = 0 with sweep limits 1 and 8, B_max = M,
        the energy rule choosing 1, B_max and a middle value, rows quantized apart (non-Hermitian A)
@@ -909,6 +908,19 @@ byte ranges. On every job the testbench checks:
    * - ``test_reset_mid_sweep``
      - reset in the first sweep of an M = 64 job, ready and valid signals low in reset, a read of
        ``ID`` valid in the first cycle after reset, no write after it, then jobs at M = 40 and 7
+   * - ``test_reset_mid_traffic``
+     - reset with half of the R beats in, after the first W beat of the eigenvector store and
+       during the last bursts of the stores, each with no byte outside the job's three areas
+       before it, a read of ``ID`` in the first cycle after it, no write after it and a good job
+   * - ``test_mixed_queue``
+     - twelve jobs queued at once under backpressure: good jobs, rejects, read errors on the
+       descriptor and on R, a write error on the eigenvalues and a misaligned record address
+   * - ``test_random_jobs``
+     - ten jobs on a fixed seed with M up to 20 and random rank, spread, repeats, sweep limit,
+       tau, f and B_max
+
+``make test-jev-long`` runs outside CI: M = 63 with B_max = 40 and M = 64 with B_max = M for
+three sweeps, and jobs at M = 64 and at M = 48 (rank 12, 60 dB) with a sweep limit of 15.
 
 Targets
 ~~~~~~~
@@ -916,8 +928,9 @@ Targets
 ``make perf-jev`` runs the latency jobs (M = 64 and M = 32, S = 8, tau = 0, B_max = 16, f = 0, no
 backpressure), checks each against the model, and prints the cycles from the descriptor AR
 handshake to the record's B response with the phases seen at the port: descriptor, load, compute
-(last R beat of R to the first AW of the eigenvectors) and stores. Lane utilization is inside the
-engine and is not measured at the ports.
+(last R beat of R to the first AW of the eigenvectors) and stores. ``make perf-jev-32``, which is
+part of ``make test``, runs the M = 32 job only. Lane utilization is inside the engine and is not
+measured at the ports.
 
 ``make accuracy-jev`` runs the accuracy campaign of the specification on the engine: 200 seeded
 covariances (M from 2 to 64, rank from 1 to M, spread up to 60 dB, about one in five with
@@ -925,3 +938,152 @@ repeated eigenvalues), S = 8 and tau = 2^-16, each checked against the model as 
 against eigh by the bounds of Engine accuracy, with the misses printed as a list and counted by
 bound. ``JEV_SEEDS=0-4`` runs a few seeds. ``make accuracy-jev-model`` runs the same campaign on
 the model alone.
+
+Jacobi engine unit tests
+------------------------
+
+``make test-jang`` runs the testbench of the rotation unit ``ust_jang`` (``dv/unit/jang``), with
+its bound checker. Expected values come from ``jang_ref.py``, which evaluates the threshold test,
+the rule that sets c to one and the norm of c and s in exact fractions, and the exact rotation in
+float64. Nothing in it reads the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases and checks
+   * - ``test_random_rotations``
+     - 4,500 column pairs of 2 to 16 complex elements at tau = 0, 2^-16 and 2^-8, with norms up
+       to 2^40 apart and a fifth of the pairs nearly orthogonal. The apply flag against the
+       threshold test, c = 1 exactly under the tiny-rotation rule and never outside it, c and s
+       within 2^-21 of the exact rotation, \|c^2 + \|s\|^2 - 1\| within 2^-22 and its mean within
+       2^-25, the ratio within 2^-20, and the off-diagonal a_p'^H a_q' of the rotated pair, formed
+       in fractions from the exact Gram entries, within 2^-20 of sqrt(alpha beta)
+   * - ``test_special_pairs``
+     - d = 0, gamma = 0, a zero alpha or beta beside a small gamma, norms near 2^-126 and near 64,
+       d = 0 with gamma far below the norms, pad pairs, both sides of the tiny-rotation boundary
+       and both sides of the threshold boundary (thresholds within 3 ulp of it); the same checks
+   * - ``test_norms``
+     - sigma and 1/sigma within 2 ulp over the whole exponent range, at powers of two and their
+       neighbours, and both zero for a zero alpha
+   * - ``test_mixed_order``
+     - rotation and norm requests interleaved with idle cycles: one result per request, in
+       request order, after one fixed latency
+   * - ``test_reset_in_flight``
+     - a reset with requests in flight drops them, and requests right after it are answered
+   * - ``test_chained_rotations``
+     - 10^4 rotations at tau = 0 of a 32-column Hermitian matrix with a 40 dB spread, in the
+       specification's ordering, the columns rotated in float32 with every product and sum
+       rounded as the lanes round them. The Frobenius norm must drift by at most 2^-16 and the
+       singular values and final column norms by at most 2^-14 sigma_max
+
+Measured on the present design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - bound
+     - measured
+   * - latency
+     - fixed
+     - 34 cycles
+   * - largest \|c^2 + \|s\|^2 - 1\|
+     - 2^-22 (4 x 2^-24)
+     - 1.39 x 2^-24 (random), 1.37 x 2^-24 (special)
+   * - mean of c^2 + \|s\|^2 - 1
+     - 2^-25 (0.5 x 2^-24)
+     - +0.001 x 2^-24 (random), -0.012 x 2^-24 (special)
+   * - c and s against the exact rotation
+     - 2^-21
+     - 1.49 x 2^-24
+   * - ratio
+     - 2^-20
+     - 1.67 x 2^-24
+   * - off-diagonal after rotation, relative to sqrt(alpha beta)
+     - 2^-20
+     - 1.8e-7
+   * - sigma, 1/sigma
+     - 2 ulp
+     - 1.40 ulp, 0.57 ulp
+   * - chained test: Frobenius norm, singular values
+     - 2^-16, 2^-14 sigma_max
+     - 2^-24.3, 2^-23.2 sigma_max
+
+The checker ``dv/checkers/jang`` asserts that results come back in request order, exactly one
+per request and within 64 cycles, that no cycle carries both a rotation and a norm request (or
+result), and that a rotation that is not applied is exactly the identity. A copy of the design
+with the pair index taken one stage early made its order assertion fail.
+
+``ust_jout`` has no testbench of its own. Its checker ``dv/checkers/jout`` asserts at
+``jout_done`` that ``jout_order`` is a permutation of the M columns, that the eigenvalues do not
+rise along the ranks (equal ones in column order) and are zero past M - 1, that B_out lies in 1 to
+B_max, that the exponent bytes past B_out - 1 are zero, that RANK_DEFICIENT matches the emitted
+eigenvalues, and that the results hold after done. It was run in a simulation of ``ust_jout``
+alone with a scratch testbench, which is not kept: 60 jobs of M from 2 to 64 passed, and a copy
+of the design with the tie order reversed made it fail.
+
+Sweep core testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``make test-jrot`` and ``make test-jrot-order`` run ``ust_jseq``, ``ust_jrot`` and ``ust_jmem``
+together (``dv/unit/jrot``, top ``tb_jcore``) with the bound checkers of the three units. The
+testbench loads A through the load write port and stands in for ``ust_jang`` and ``ust_jout``:
+it answers each Gram request after a set latency with (c, s) from its own float64 evaluation of
+the specification's rotation rule, rounded to wide, and supplies ``jout_order``, ``jout_inv`` and
+B_out for the scale pass, returning credits after random delays. Its model
+(``jcore_model.py``) holds the column store, applies the same rotations with the lane arithmetic
+of the arithmetic rules, and forms the Gram sums by the fused definition of the
+microarchitecture, both bit for bit. On every job the testbench checks:
+
+- every Gram request (pair, pad flag, alpha, beta, gamma) in order, bit for bit;
+- every sweep step's pairs against the arrangement rule, and every pair of columns meeting exactly
+  once in each sweep;
+- no read of a slice whose write is in flight, and no written slice with a nonzero element at or
+  above M;
+- the record fields (sweeps run, rotations and largest ratio of the last sweep, CONVERGED) against
+  the stopping rule applied to the testbench's own rotations;
+- every norm request (column, alpha, largest part) and every eigenvector slice of the scale pass,
+  bit for bit, and never more than four slices without credit;
+- for a converged job scaled by one, the column norms against ``numpy.linalg.eigvalsh`` of the
+  loaded matrix within 2^-14 lambda_max;
+- a cycle watchdog on every job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``test_small_sizes``
+     - M = 2 to 9, eight sweeps at the default threshold, each converged and checked against the
+       eigenvalues (M' = 2 and the last pair of every step)
+   * - ``test_order_every_size``
+     - one sweep at tau = 0 at every even M' from 2 to 64 (``make test-jrot-order``)
+   * - ``test_masking``
+     - M = 13, 37 and 50 with nonzero data past M in every slice and column and in the pad
+       column's rows at or above M
+   * - ``test_latency_and_credits``
+     - rotation latency varying from 40 to 70 cycles, credits returned after up to 20 cycles,
+       rank 3 and rank 5 matrices, shuffled ranks, B_out below M and a zero 1/sigma
+   * - ``test_reset_mid_job``
+     - a reset 300 cycles into an M = 40 job, then an M = 9 job
+   * - ``test_step_period``
+     - step periods at M = 8, 16, 32, 48 and 64 with the rotation latency of ``ust_jang``, lane
+       utilization at M = 64 (at least 90%), eight sweeps at M = 32, and M = 32 with the rotation
+       unit ten cycles slower
+
+The checkers ``dv/checkers/jseq``, ``dv/checkers/jrot`` and ``dv/checkers/jmem`` assert that no
+slice is read while a write of it is in flight, that the k-th issue of pair i in the sweeps comes
+after the k-th rotation returned for pair i, that a returned rotation never overwrites one not
+yet used, that no more than four eigenvector slices are outstanding, that Gram requests come for
+pairs 0 to P-1 of every step in turn and that no step is owed one when the norm pass starts, that
+a rotation and a norm request never share a cycle, and that the load and the sweep never write in
+the same cycle.
+
+Two deliberate test bugs, each applied to a copy of one file and run with ``test_small_sizes``,
+were caught: a sequencer that issues a sweep pair without waiting for its rotation failed
+``a_rotation_ready`` at the first pair of step 1, and lanes that take the bubble's second Gram
+operand from the wrong held slot failed the testbench's Gram comparison at pass 1.
+
+At the top level (``make perf-jev``, with ``ust_jang`` answering after 34 cycles) the latency jobs
+took 68,313 cycles at M = 64 and 17,159 at M = 32, against 75,000 and 24,000.

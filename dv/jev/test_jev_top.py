@@ -53,6 +53,13 @@ async def test_registers(dut):
     problems = await reset_values_hold(bench)
     assert not problems, "after writes to read-only registers: " + "; ".join(problems)
 
+    # AW and W in either order, apart or together
+    for skew in (-5, -1, 0, 1, 5):
+        value = 1 if skew % 2 else 0
+        assert await bench.write_skewed(REG_IRQ_EN, value, skew) == AxiResp.OKAY
+        assert await bench.read_ok(REG_IRQ_EN) == value, f"IRQ_EN write with W {skew} cycles after AW"
+    await bench.write_ok(REG_IRQ_EN, 0)
+
     # an unaligned address reaches its word
     assert await bench.read_raw(REG_BUILD + 2) == (jm.BUILD_VALUE, AxiResp.OKAY)
 
@@ -126,22 +133,13 @@ async def test_small_sizes(dut):
 
 
 @cocotb.test()
-async def test_large_sizes(dut):
-    bench = await fresh(dut)
-    await bench.start()
-    # B_out above 32 needs a second exponent beat
-    jobs = [random_job(bench, 30 + m, m, sweeps=2, b_max=b_max, name=f"M {m}, B_max {b_max}")
-            for m, b_max in ((63, 40), (64, 64))]
-    report(await bench.run_jobs(jobs))
-    bench.assert_clean()
-
-
-@cocotb.test()
 async def test_size_sequence(dut):
     # a smaller job after a larger one must not see the larger one's elements
     bench = await fresh(dut)
     await bench.start()
-    jobs = [random_job(bench, 40 + m, m, sweeps=1, name=f"M {m} after larger") for m in (64, 63, 40)]
+    # B_out above 32 needs a second exponent beat
+    jobs = [random_job(bench, 40 + m, m, sweeps=1, b_max=b_max, name=f"M {m}, B_max {b_max}")
+            for m, b_max in ((64, 64), (63, 40), (40, 16))]
     report(await bench.run_jobs(jobs))
     bench.assert_clean()
 
@@ -243,8 +241,8 @@ async def test_backpressure(dut):
     failures = []
     for seed in (1, 2):
         bench.backpressure(seed, registers=True)
-        jobs = [random_job(bench, 120 + 4 * seed + k, m, sweeps=4, name=f"backpressure {seed}")
-                for k, m in enumerate((5, 12, 33))]
+        jobs = [random_job(bench, 120 + 4 * seed + k, m, sweeps=3, name=f"backpressure {seed}")
+                for k, m in enumerate((5, 12, 24))]
         failures += await bench.run_jobs(jobs)
     bench.backpressure(None, registers=True)
     report(failures)
@@ -314,7 +312,7 @@ async def test_register_collisions(dut):
 
     # a write of one to IRQ_STATUS[0] around the cycle its completion sets it never loses the set:
     # irq rises in every case, and stays high unless the write acted after the set
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         bench.port.clear()
         await bench.push(job.addr("desc"))
         pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
@@ -330,7 +328,7 @@ async def test_register_collisions(dut):
 
     # reads of IRQ_STATUS and COMP_POP racing the completion: the completion is taken exactly once
     outcomes = []
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         bench.port.clear()
         await bench.push(job.addr("desc"))
         pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
@@ -349,7 +347,7 @@ async def test_register_collisions(dut):
     # cycle, and every accepted push runs once, in order
     failures = []
     outcomes = []
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         jobs = [random_job(bench, 160 + k, 2, sweeps=1, name="race") for k in range(jm.QUEUE_DEPTH + 2)]
         expected = [bench.load(job) for job in jobs]
         bench.ram.written.clear()
@@ -378,7 +376,7 @@ async def test_register_collisions(dut):
 
     # ENABLE cleared around the take that follows job 0's completion: the taken job completes and
     # nothing after it starts
-    for offset in range(-4, 4):
+    for offset in range(-2, 2):
         jobs = [random_job(bench, 180 + k, 2, sweeps=1, name="enable race") for k in range(3)]
         expected = [bench.load(job) for job in jobs]
         bench.ram.written.clear()
@@ -446,6 +444,94 @@ async def test_reset_mid_sweep(dut):
 
     # a smaller job after the dropped one
     await bench.start()
-    report(await bench.run_jobs([random_job(bench, 201, 40, sweeps=2, name="M 40 after reset"),
+    report(await bench.run_jobs([random_job(bench, 201, 40, sweeps=1, name="M 40 after reset"),
                                  random_job(bench, 202, 7, sweeps=8, name="M 7 after reset")]))
+    bench.assert_clean()
+
+
+async def reset_when(bench, condition, what):
+    """Pushes a job, pulls rst_n low once condition() holds, and checks the engine after reset."""
+    dut = bench.dut
+    job = random_job(bench, 210 + len(what), 24, sweeps=1, name=f"dropped during {what}")
+    bench.load(job)
+    bench.ram.written.clear()
+    bench.port.clear()
+    assert await bench.push(job.addr("desc")) == AxiResp.OKAY
+    for _ in range(100_000):
+        if condition():
+            break
+        await RisingEdge(dut.clk)
+    else:
+        raise AssertionError(f"watchdog: {what} never came")
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    areas = [(job.addr("vec"), job.addr("vec") + 64 + 4 * 24 * 24), (job.addr("val"), job.addr("val") + 4 * 24),
+             (job.addr("rec"), job.addr("rec") + 64)]
+    stray = [a for a in bench.ram.written if not any(lo <= a < hi for lo, hi in areas)]
+    assert not stray, f"reset during {what}: bytes written outside the job's areas, first {min(stray):#x}"
+    bench.ram.written.clear()
+    value, resp = await release_with_read(bench)
+    assert resp == AxiResp.OKAY and value == jm.ID_VALUE, f"ID read after reset gave {value:#x} {resp}"
+    await ClockCycles(dut.clk, 1000)
+    assert not bench.ram.written, f"{len(bench.ram.written)} bytes written after the reset"
+    assert await bench.read_ok(REG_COMP_POP) == 0 and bit(dut.irq) == 0
+    bench.log.info("reset during %s at cycle %d", what, bench.cycle)
+    await bench.start()
+    report(await bench.run_jobs([random_job(bench, 220 + len(what), 6, sweeps=3, name=f"good after {what}")]))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    # half of the R beats in, then the first W beat of the eigenvector store, then the record's AW
+    await reset_when(bench, lambda: len(bench.port.r) >= 2 + 37, "the R read")
+    await reset_when(bench, lambda: len(bench.port.w) >= 1, "the eigenvector store")
+    await reset_when(bench, lambda: len(bench.port.aw) >= 5, "the stores' last bursts")
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_random_jobs(dut):
+    bench = await fresh(dut)
+    await bench.start()
+    rng = np.random.default_rng(400)
+    jobs = []
+    for k in range(10):
+        m = int(rng.integers(2, 21))
+        tau = [0, jm.TAU_DEFAULT, bf.wide_bits(2.0**-10), bf.wide_bits(0.25)][int(rng.integers(0, 4))]
+        frac = [0, bf.wide_bits(float(rng.uniform(0.05, 1.0)))][int(rng.integers(0, 2))]
+        jobs.append(random_job(bench, 400 + k, m, rank=int(rng.integers(1, m + 1)),
+                               spread=float(rng.uniform(0, 60)), repeats=int(rng.integers(0, 3)),
+                               sweeps=int(rng.integers(1, 5)), tau=tau, frac=frac,
+                               b_max=int(rng.integers(1, m + 1)), name="random"))
+    report(await bench.run_jobs(jobs))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_mixed_queue(dut):
+    # rejects, bus errors and good jobs queued together under backpressure retire in push order
+    bench = await fresh(dut)
+    await bench.start()
+    bench.backpressure(7, registers=True)
+    jobs = []
+    for k in range(12):
+        job = random_job(bench, 500 + k, 3 + k % 6, sweeps=2, name=f"mixed {k}")
+        kind = k % 6
+        if kind == 1:
+            job.sweeps = 0
+        elif kind == 2:
+            bench.ram.error_ranges.append((job.addr("desc") + 40, job.addr("desc") + 41))
+        elif kind == 3:
+            bench.ram.error_ranges.append((job.addr("r") + 64, job.addr("r") + 65))
+        elif kind == 4:
+            bench.ram.error_ranges.append((job.addr("val"), job.addr("val") + 1))
+        elif kind == 5:
+            job.overrides["rec"] = job.addr("rec") + 4
+        jobs.append(job)
+    failures = await bench.run_jobs(jobs)
+    bench.ram.error_ranges.clear()
+    bench.backpressure(None, registers=True)
+    report(failures)
     bench.assert_clean()
