@@ -31,7 +31,7 @@ include tools/synth.mk
 include tools/pnr.mk
 
 # lint on each shipped build
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-jev
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module ust_top rtl/lint.vlt \
@@ -46,7 +46,7 @@ lint-jev:
 	@echo "lint: ust_jev passed"
 
 # whole design through the synthesis reader
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-jev
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call check_team_tools)
