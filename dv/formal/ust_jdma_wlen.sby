@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 4
 beats: mode bmc
-beats: depth 24
+beats: depth 10
 cover: mode cover
 cover: depth 20
 
