@@ -1192,6 +1192,50 @@ from ``ust_jrot`` during the core run, never both in a cycle) and one slice read
 by ``UST_JEV_MEM_RD_LAT`` cycles. A read of a slice in the cycle of a write to the same slice is
 never issued.
 
+Job control
+~~~~~~~~~~~
+
+``ust_jctl`` is the precoder's register block with the engine's constants (``ust_jctl_regs``), two
+``ust_ctl_fifo`` instances (the 16-entry queue of descriptor addresses and the 16-entry FIFO of
+``{tag, status}``) and the job sequencer ``ust_jctl_seq``. The sequencer holds one command valid
+until ``jdma_cmd_ready`` takes it and waits for ``jdma_cmd_done`` before the next. The descriptor
+is checked in the cycle after its read ends, from the registered words, and every reason is
+evaluated at once, so the lowest one applies. The record is assembled from registers that are
+cleared when a job is taken and filled at the done of the load and at ``jout_done``, so a job that
+never computes writes zeros in words 2 to 15 without a case of its own. A record write that fails
+changes only the completion: its status keeps bits 16 to 19 and takes code WRITE_ERROR with
+reason zero.
+
+DMA
+~~~
+
+``ust_jdma`` runs each command on its stream: the descriptor and the R load on the read stream
+(``ust_jdma_load``), the three stores on the write stream (``ust_jdma_store``). Each stream has
+one ``ust_dma_burst`` generator, unchanged from the precoder, which splits a command into bursts
+of at most 16 beats that end at 4 KB boundaries and keeps at most 8 outstanding.
+
+The load takes the two header beats into 64 exponent registers and forms e_max over rows 0 to
+M - 1 in a three-stage tree of 4-input maxima, during which the first element beat waits in a
+one-beat buffer. A walker then cuts the buffered beat into segments, each ending at the end of the
+beat, of a row or of a slice, so a beat whose 8 elements lie in one row slice takes one cycle and a
+beat that crosses a row end takes one more cycle per row end. A segment passes three stages:
+selection of the row's exponent relative to e_max (clamped at -128, below which every part
+underflows), conversion of the 8 elements by ``ust_bf_to_fp`` and ``ust_fp_widen`` with the
+conjugate and the real diagonal, and placement into a slice register at the segment's offset.
+The slice is written to the column store when its last segment is placed, with zeros past
+element M - 1. The pad column of an odd M is written in the first cycles of the command, while
+the header is still being read. At M = 64 the load ends 525 cycles after its first AR handshake.
+
+The store feeds one beat pipeline from four sources in order: the one or two exponent beats,
+the eigenvector elements, the eigenvalue beats and the two record beats. Eigenvector slices from
+the core wait in a four-entry buffer, one entry per credit, and a second walker takes up to 8
+elements a cycle from the head slice into the output beat, so a column that starts inside a beat
+(M not a multiple of 8) continues the beat of the column before it. The elements are converted
+by ``ust_fp_to_bf`` with the column's exponent from ``jout_vexp``, and the beat is assembled with
+a strobe for each element placed. Beats enter an 8-entry W FIFO only into room reserved when the
+beat starts. ``ust_jdma_wlen`` takes each burst length when its address is first shown, before
+AWREADY, and drives WLAST from it, so W never waits for the address handshake.
+
 Sweep core
 ~~~~~~~~~~
 
