@@ -5,7 +5,7 @@ from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiResp
 
 CLOCK_NS = 2.5
@@ -135,6 +135,10 @@ class Bench:
     @classmethod
     async def create(cls, dut):
         bench = cls(dut)
+        # a falling edge of rst_n before the first clock, so that state drawn at random is cleared
+        # at once, as the asynchronous reset does
+        dut.rst_n.value = 1
+        await Timer(500, unit="ps")
         dut.rst_n.value = 0
         for name in ("jout_done", "jrot_vec_valid", "jseq_converged", "jout_rank_deficient"):
             getattr(dut, name).value = 0

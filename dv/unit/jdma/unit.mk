@@ -6,3 +6,9 @@ UNIT_TESTS += test-jdma
 .PHONY: test-jdma
 test-jdma:
 	$(call sim_cocotb,$(ROOT)/build/jdma,tb_jdma,$(JDMA_SOURCES),test_jdma,$(ROOT)/dv/unit/jdma)
+
+# the same tests with the store started from random state
+UNIT_TESTS += test-jdma-random
+.PHONY: test-jdma-random
+test-jdma-random:
+	$(call sim_cocotb,$(ROOT)/build/jdma-random,tb_jdma,$(JDMA_SOURCES),test_jdma,$(ROOT)/dv/unit/jdma,$(call sim_random_state,ust_jdma_store,3))
