@@ -137,11 +137,11 @@ module ust_jctl_formal (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ref_level <= 0;
-      track_live <= 1'b0;
+      ref_level   <= 0;
+      track_live  <= 1'b0;
       track_taken <= 1'b0;
     end else begin
-      ref_level <= ref_level + push - take;
+      ref_level   <= ref_level + push - take;
       track_taken <= track_out;
       if (track_take) begin
         track_live  <= 1'b1;
@@ -172,7 +172,8 @@ module ust_jctl_formal (
       a_level : assert (level == ref_level && level <= DEPTH);
       a_push_room : assert (!push || level != DEPTH);
       // the tracked entry is taken after every older one and fetched from its own address
-      a_order : assert (!track_taken || (jctl_cmd_valid && jctl_cmd_op == UST_JCMD_DESC &&
+      a_order :
+      assert (!track_taken || (jctl_cmd_valid && jctl_cmd_op == UST_JCMD_DESC &&
           jctl_cmd_addr == {track_addr, 6'd0}));
       // jobs run one at a time and each is retired once
       a_single : assert (!(take && job_open));
@@ -183,8 +184,8 @@ module ust_jctl_formal (
 
 `ifndef FORMAL_NO_HELPERS
       a_h_ptrs : assert (dut.u_queue.wr_ptr == dut.u_queue.rd_ptr + level[3:0]);
-      a_h_slot : assert (!track_live ||
-          dut.u_queue.entry[dut.u_queue.rd_ptr+track_ahead[3:0]] == track_addr);
+      a_h_slot :
+      assert (!track_live || dut.u_queue.entry[dut.u_queue.rd_ptr+track_ahead[3:0]] == track_addr);
       a_h_ahead : assert (!track_live || track_ahead < level);
       a_h_taken : assert (!track_taken || dut.u_seq.job_desc_addr == {track_addr, 6'd0});
       a_h_taken_state : assert (!track_taken || dut.u_seq.seq_state == 4'd1);

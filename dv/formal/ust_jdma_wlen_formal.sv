@@ -91,10 +91,10 @@ module ust_jdma_wlen_formal (
       track_live <= 1'b0;
       track_head <= 1'b0;
     end else if (track_take) begin
-      track_live <= 1'b1;
-      track_len <= aw_len[3:0];
+      track_live  <= 1'b1;
+      track_len   <= aw_len[3:0];
       track_ahead <= open_after;
-      track_head <= open_after == 0;
+      track_head  <= open_after == 0;
       track_beats <= 0;
     end else if (track_live) begin
       if (track_w) begin
@@ -113,7 +113,7 @@ module ust_jdma_wlen_formal (
   always @(*) begin
     open_beats = 0;
     for (i = 0; i < OUT_MAX; i = i + 1)
-      if (i < dut.len_count) open_beats = open_beats + dut.len_entry[dut.len_rd+i[2:0]] + 1'b1;
+    if (i < dut.len_count) open_beats = open_beats + dut.len_entry[dut.len_rd+i[2:0]] + 1'b1;
     if (dut.len_count != 0) open_beats = open_beats - dut.w_beat;
   end
 
