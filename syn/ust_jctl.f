@@ -1,0 +1,2 @@
++incdir+../rtl/include
+-F ../rtl/jev/ctl/ctl.f
