@@ -83,23 +83,40 @@ module ust_jrot (
   output reg [SLICE_W-1:0] jrot_vec_data;
   output jrot_idle;
 
-  // job shape
-  wire [DIM_W-1:0] rot_pairs = (jctl_job_m + 1'b1) >> 1;
-  wire rot_odd = jctl_job_m[0];
-  wire rot_two = (jctl_job_m > UST_JEV_SLICE);
-  wire rot_multi = (rot_pairs > 1);
-  wire [1:0] rot_slot_last = rot_pairs[1:0] - 2'd1;
-  wire [1:0] rot_slot_extra = rot_pairs[1:0] + 2'd1;
+  // Job shape, registered: M is stable for the whole job, and its masks would otherwise sit in
+  // front of every lane multiplier.
+  reg [DIM_W-1:0] rot_m;
+  reg [UST_JEV_SLICE-1:0] rot_keep[0:UST_JEV_SLICES-1];
 
-  // elements below M, per slice
-  wire [UST_JEV_SLICE-1:0] rot_keep[0:UST_JEV_SLICES-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_m <= {DIM_W{1'b0}};
+    end else begin
+      rot_m <= jctl_job_m;
+    end
+  end
+
   genvar element;
   generate
     for (element = 0; element < UST_JEV_SLICE; element = element + 1) begin : g_keep
-      assign rot_keep[0][element] = (element < jctl_job_m);
-      assign rot_keep[1][element] = (element + UST_JEV_SLICE < jctl_job_m);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rot_keep[0][element] <= 1'b0;
+          rot_keep[1][element] <= 1'b0;
+        end else begin
+          rot_keep[0][element] <= (element < jctl_job_m);
+          rot_keep[1][element] <= (element + UST_JEV_SLICE < jctl_job_m);
+        end
+      end
     end
   endgenerate
+
+  wire [DIM_W-1:0] rot_pairs = (rot_m + 1'b1) >> 1;
+  wire rot_odd = rot_m[0];
+  wire rot_two = (rot_m > UST_JEV_SLICE);
+  wire rot_multi = (rot_pairs > 1);
+  wire [1:0] rot_slot_last = rot_pairs[1:0] - 2'd1;
+  wire [1:0] rot_slot_extra = rot_pairs[1:0] + 2'd1;
 
   function [SLICE_W-1:0] mask_slice;
     input [SLICE_W-1:0] data;
@@ -336,21 +353,43 @@ module ust_jrot (
     end
   end
 
-  // held columns, each waiting for its partner of the next step
-  reg [HALF_W-1:0] held_mem[0:4*UST_JHELD_SLOTS-1];
+  // held columns, each waiting for its partner of the next step; flops, word {slot, slice, half}
+  localparam HELD_WORDS = 4 * UST_JHELD_SLOTS;
+
+  wire [HALF_W-1:0] held_word[0:HELD_WORDS-1];
   reg [COL_W-1:0] held_col[0:UST_JHELD_SLOTS-1];
 
   wire held_use = out_sweep && rot_multi;
-  wire [1:0] held_wr_slot = (out_pair == {PAIR_W{1'b0}}) ? 2'd0 :
+  wire held_first = (out_pair == {PAIR_W{1'b0}});
+  wire [1:0] held_wr_slot = held_first ? 2'd0 :
       (out_pair == rot_pairs[PAIR_W-1:0] - 1'b1) ? rot_slot_extra : out_pair[1:0] + 2'd1;
   wire [1:0] held_rd_slot = out_bubble ? rot_slot_last : out_pair[1:0] - 2'd1;
 
+  genvar word;
+  generate
+    for (word = 0; word < HELD_WORDS; word = word + 1) begin : g_held
+      localparam [3:0] WORD_INDEX = word;
+      wire word_here = held_use && (out_slice == WORD_INDEX[1]) && (out_half == WORD_INDEX[0]);
+      wire word_p = word_here && (held_wr_slot == WORD_INDEX[3:2]);
+      wire word_q = word_here && held_first && (WORD_INDEX[3:2] == 2'd1);
+      reg [HALF_W-1:0] word_data;
+
+      always @(posedge clk) begin
+        if (word_q) begin
+          word_data <= lane_q_out;
+        end else if (word_p) begin
+          word_data <= lane_p_out;
+        end
+      end
+
+      assign held_word[word] = word_data;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (held_use) begin
-      held_mem[{held_wr_slot, out_slice, out_half}] <= lane_p_out;
       held_col[held_wr_slot] <= out_colp;
-      if (out_pair == {PAIR_W{1'b0}}) begin
-        held_mem[{2'd1, out_slice, out_half}] <= lane_q_out;
+      if (held_first) begin
         held_col[1] <= out_colq;
       end
     end
@@ -360,15 +399,15 @@ module ust_jrot (
   wire gram_direct = (out_mode != UST_JMODE_SWEEP) || !rot_multi;
   wire gram_take = out_valid && (out_mode != UST_JMODE_SCALE) &&
       (gram_direct ? !out_bubble : (out_bubble || out_pair != {PAIR_W{1'b0}}));
-  wire [HALF_W-1:0] gram_x = gram_direct ? lane_p_out : held_mem[{held_rd_slot, out_slice, out_half}];
+  wire [HALF_W-1:0] gram_x = gram_direct ? lane_p_out : held_word[{held_rd_slot, out_slice, out_half}];
   wire [HALF_W-1:0] gram_y = gram_direct ? lane_q_out :
-      out_bubble ? held_mem[{rot_slot_extra, out_slice, out_half}] : lane_q_out;
+      out_bubble ? held_word[{rot_slot_extra, out_slice, out_half}] : lane_q_out;
   wire [PAIR_W-1:0] gram_pair = gram_direct ? out_pair :
       out_bubble ? rot_pairs[PAIR_W-1:0] - 1'b1 : out_pair - 1'b1;
   wire [COL_W-1:0] gram_colx = gram_direct ? out_colp : held_col[held_rd_slot];
   wire [COL_W-1:0] gram_coly = gram_direct ? out_colq :
       out_bubble ? held_col[rot_slot_extra] : out_colq;
-  wire gram_pad = rot_odd && ({1'b0, gram_colx} == jctl_job_m || {1'b0, gram_coly} == jctl_job_m);
+  wire gram_pad = rot_odd && ({1'b0, gram_colx} == rot_m || {1'b0, gram_coly} == rot_m);
 
   reg g_valid;
   reg g_half;
@@ -376,7 +415,7 @@ module ust_jrot (
   reg g_last;
   reg [HALF_W-1:0] g_x;
   reg [HALF_W-1:0] g_y;
-  reg [TAG_W-1:0] g_tag;
+  reg g_norm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,7 +432,7 @@ module ust_jrot (
       g_last <= out_last;
       g_x <= gram_x & out_half_keep_x;
       g_y <= gram_y & out_half_keep_x;
-      g_tag <= {out_mode, gram_pad, gram_pair, gram_colx, gram_coly};
+      g_norm <= (out_mode == UST_JMODE_NORM);
     end
   end
 
@@ -409,14 +448,14 @@ module ust_jrot (
   ) u_gram (
       .clk(clk),
       .rst_n(rst_n),
-      .gram_in_valid(g_valid),
-      .gram_in_half(g_half),
-      .gram_in_slice(g_slice),
-      .gram_in_last(g_last),
+      .gram_in_valid(gram_take),
+      .gram_in_half(out_half),
+      .gram_in_slice(out_slice),
+      .gram_in_last(out_last),
       .gram_in_two(rot_two),
-      .gram_in_x(g_x),
-      .gram_in_y(g_y),
-      .gram_in_tag(g_tag),
+      .gram_in_x(gram_x & out_half_keep_x),
+      .gram_in_y(gram_y & out_half_keep_x),
+      .gram_in_tag({out_mode, gram_pad, gram_pair, gram_colx, gram_coly}),
       .gram_out_valid(gram_out_valid),
       .gram_out_alpha(gram_out_alpha),
       .gram_out_beta(gram_out_beta),
@@ -466,7 +505,6 @@ module ust_jrot (
     end
   endfunction
 
-  wire g_norm = (g_tag[TAG_W-1-:2] == UST_JMODE_NORM);
   reg mid_valid;
   reg mid_first;
   reg mid_last;
@@ -557,7 +595,7 @@ module ust_jrot (
     end else begin
       jrot_gram_valid <= gram_out_valid && !out_norm;
       jrot_norm_valid <= out_norm || norm_y_pending;
-      norm_y_pending  <= out_norm && ({1'b0, out_tag_coly} < jctl_job_m);
+      norm_y_pending  <= out_norm && ({1'b0, out_tag_coly} < rot_m);
     end
   end
 
