@@ -20,7 +20,7 @@ include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
 include $(wildcard dv/jev/jev.mk)
 
-.PHONY: all check ci ci-formal lint elab test mutants mutants-prove clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all check ci ci-formal lint elab test mutants mutants-precoder mutants-jev mutants-prove clean $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-jev elab-jev
 
 all: check
@@ -62,12 +62,18 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 # deliberate test bugs of the units listed for CI, each on a copy of the tree; under a parallel
 # make each run takes one of its jobs
-mutants:
+mutants: mutants-precoder mutants-jev
+
+mutants-precoder:
 	$(PYTHON) dv/mutants/mutants.py run
 
+mutants-jev:
+	$(PYTHON) dv/mutants/mutants.py --block jev run
+
 # Every check of CI runs in one make, so that they share one pool of jobs. Prerequisites start in
-# the order listed, so the longest runs are named first.
-CI_LONGEST := coverage-build-top-small test-top-verilator mutants test-top test-review-case1 \
+# the order listed, so the longest runs are named first, the engine's among them.
+CI_LONGEST := coverage-build-jev coverage-build-top-small mutants-jev test-top-verilator \
+  mutants-precoder test-jev test-jrot-order coverage-run-jrot test-top test-review-case1 \
   test-review test-review-case2 formal-task-ust_dma.both.bounded-18 \
   formal-task-ust_dma.read.bounded-21 formal-task-ust_dma.write.bounded-18 \
   formal-task-ust_mac.bmc.bounded-34 formal-task-ust_dma_burst.progress.induction

@@ -10,7 +10,7 @@ from collections import defaultdict
 
 GOAL = 90.0
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-JOB_LINE = re.compile(r"cycles from push to interrupt, status (0x[0-9a-fA-F]+)")
+JOB_LINE = r"cycles from push to interrupt, status (0x[0-9a-fA-F]+)"
 
 
 class Point:
@@ -189,12 +189,12 @@ def check_runs(runs, out):
 
 # Verilator records the size and time of every source it read, so a source edited while the runs
 # were going shows up as two versions, or as a file that differs from what the runs read
-def source_versions(runs, out, root):
+def source_versions(runs, out, root, shared_build):
     seen = defaultdict(set)
     for run in runs:
         stamps = os.path.join(out, run, "sim_build", "Vtop__verFiles.dat")
         if not os.path.isfile(stamps):
-            stamps = os.path.join(out, "top-small-build", "sim_build", "Vtop__verFiles.dat")
+            stamps = os.path.join(out, shared_build, "sim_build", "Vtop__verFiles.dat")
         if not os.path.isfile(stamps):
             return [f"{run}: no record of the sources it read"]
         with open(stamps, encoding="utf-8", errors="replace") as handle:
@@ -219,13 +219,14 @@ def source_versions(runs, out, root):
     return problems
 
 
-def job_statuses(runs, out):
+def job_statuses(runs, out, pattern):
+    job_line = re.compile(pattern)
     statuses = []
     for run in runs:
         log = os.path.join(out, run, "sim.log")
         if os.path.isfile(log):
             with open(log, encoding="utf-8", errors="replace") as handle:
-                statuses += [int(m.group(1), 16) for m in JOB_LINE.finditer(handle.read())]
+                statuses += [int(m.group(1), 16) for m in job_line.finditer(handle.read())]
     return statuses
 
 
@@ -298,26 +299,35 @@ def main():
     parser.add_argument("--cover-points", required=True)
     parser.add_argument("--top-runs", default="")
     parser.add_argument("--worst", type=int, default=12)
+    parser.add_argument("--only", default="rtl/", help="count only the sources under this path")
+    parser.add_argument("--unit-depth", type=int, default=1,
+                        help="the folder level of a source path that names its unit")
+    parser.add_argument("--name", default="", help="suffix of the merged data and annotation")
+    parser.add_argument("--shared-build", default="top-small-build",
+                        help="the folder of the model that the top-level runs share")
+    parser.add_argument("--job-line", default=JOB_LINE,
+                        help="pattern of a top-level log line whose group 1 is a status word")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     runs = args.runs.split()
 
     problems, good = check_runs(runs, args.out)
-    problems += source_versions(good, args.out, root)
+    problems += source_versions(good, args.out, root, args.shared_build)
     dats = [os.path.join(args.out, r, "coverage.dat") for r in good]
     if not dats:
         fail("no run passed with coverage data")
 
     # merge
-    merged = os.path.join(args.out, "merged.dat")
+    suffix = f"-{args.name}" if args.name else ""
+    merged = os.path.join(args.out, f"merged{suffix}.dat")
     done = subprocess.run(["verilator_coverage", "--write", merged] + dats, capture_output=True, text=True)
     if done.returncode != 0 or not os.path.isfile(merged):
         fail(f"verilator_coverage --write exited {done.returncode}: {done.stderr.strip()}")
 
     points = read_points(merged, root)
-    rtl = [p for p in points if p.path.startswith("rtl/")]
+    rtl = [p for p in points if p.path.startswith(args.only)]
     if not rtl:
-        fail("the merged data holds no point of rtl/")
+        fail(f"the merged data holds no point of {args.only}")
     rules = read_exclusions(args.exclusions)
     kept, dropped = [], []
     for point in rtl:
@@ -333,7 +343,7 @@ def main():
         problems.append(f"exclusion {rule['where']} matches no point")
 
     # annotated sources of the kept files, for reading the misses
-    annotate = os.path.join(args.out, "annotated")
+    annotate = os.path.join(args.out, f"annotated{suffix}")
     done = subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged],
                           capture_output=True, text=True)
     if done.returncode != 0:
@@ -344,7 +354,7 @@ def main():
     print(f"{'file':44s} {'lines':>20s} {'branches':>20s}")
     units = defaultdict(list)
     for point in kept:
-        units[point.path.split("/")[1]].append(point)
+        units[point.path.split("/")[args.unit_depth]].append(point)
     by_file = defaultdict(list)
     for point in kept:
         by_file[point.path].append(point)
@@ -377,7 +387,7 @@ def main():
 
     # exclusions
     print()
-    print(f"excluded {len(dropped)} points of rtl/ by {len(rules)} rules:")
+    print(f"excluded {len(dropped)} points of {args.only} by {len(rules)} rules:")
     for rule in rules:
         selector = "whole file" if rule["kind"] == "file" else rule["selector"]
         print(f"  {rule['glob']} {selector}: {rule['points']} points, {rule['reason']}")
@@ -390,7 +400,7 @@ def main():
         print(f"  {point.path}:{point.line} {point.comment} ({len(point.lines)} lines)")
 
     # cover points
-    statuses = job_statuses([r for r in args.top_runs.split() if r in good], args.out)
+    statuses = job_statuses([r for r in args.top_runs.split() if r in good], args.out, args.job_line)
     passed = passed_tests(good, args.out)
     print()
     print(f"cover points ({len(statuses)} completions read from the top-level logs):")

@@ -111,21 +111,73 @@ coverage-run-user-small coverage-run-user-large: coverage-run-user-%:
 
 cov_upper = $(if $(filter large,$(1)),LARGE,SMALL)
 
+# The Jacobi engine's runs: every test of test_jev_top, one to a process on one shared model, and
+# the testbenches of ust_jang, of the sweep core and of ust_jdma with ust_jctl
+COV_JEV_TESTS := $(shell sed -n '/^@cocotb.test/{n;s/^async def \([a-z0-9_]*\).*/\1/p}' $(ROOT)/dv/jev/test_jev_top.py)
+COV_JEV_TOP_RUNS := $(addprefix jev-,$(COV_JEV_TESTS))
+COV_JEV_UNIT_RUNS := jang jrot jdma
+COV_JEV_RUNS := $(COV_JEV_TOP_RUNS) $(COV_JEV_UNIT_RUNS)
+COV_JEV_BUILD := $(COV_DIR)/jev-build/sim_build
+COV_JEV_PATH = $(ROOT)/dv/jev:$(ROOT)/dv/model
+
+.PHONY: coverage-jev coverage-runs-jev coverage-build-jev $(addprefix coverage-run-,$(COV_JEV_RUNS))
+
+coverage-build-jev:
+	@rm -rf $(COV_DIR)/jev-build && mkdir -p $(COV_DIR)/jev-build
+	@$(call cov_make,$(COV_DIR)/jev-build,ust_jev,-F $(ROOT)/dv/sim_jev.f,test_jev_top,$(COV_JEV_PATH),,$(COV_JEV_BUILD),$(COV_JEV_BUILD)/Vtop,,-j$(COV_JOBS)); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage build of ust_jev exited $$rc, see $(COV_DIR)/jev-build/sim.log"; exit 1; fi
+	@echo "coverage build jev done"
+
+$(addprefix coverage-run-jev-,$(COV_JEV_TESTS)): coverage-run-jev-%: coverage-build-jev
+	@rm -rf $(COV_DIR)/jev-$* && mkdir -p $(COV_DIR)/jev-$*
+	@$(call cov_make,$(COV_DIR)/jev-$*,ust_jev,-F $(ROOT)/dv/sim_jev.f,test_jev_top,$(COV_JEV_PATH),,$(COV_JEV_BUILD),,COCOTB_TEST_FILTER=$*); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "coverage run jev-$* exited $$rc, see $(COV_DIR)/jev-$*/sim.log"; exit 1; fi
+	@echo "coverage run jev-$* done"
+
+coverage-run-jang:
+	$(call cov_cocotb,jang,ust_jang,+incdir+$(ROOT)/rtl/include $(JANG_SOURCES),test_jang,$(COV_UNIT)/jang)
+
+# The sweep at every size is left out for its run time. The quotes are kept in the value because
+# cocotb's makefile passes it on through a shell command line.
+coverage-run-jrot: export COCOTB_TEST_FILTER = '^(?!.*test_order_every_size)'
+coverage-run-jrot:
+	$(call cov_cocotb,jrot,tb_jcore,+incdir+$(ROOT)/rtl/include $(JROT_SOURCES),test_jrot,$(COV_UNIT)/jrot)
+
+coverage-run-jdma:
+	$(call cov_cocotb,jdma,tb_jdma,$(JDMA_SOURCES),test_jdma,$(COV_UNIT)/jdma)
+
+coverage-runs-jev: $(addprefix coverage-run-,$(COV_JEV_RUNS))
+
 # the top-level runs come first, so they start as soon as their model is built
-coverage-runs: $(addprefix coverage-run-,$(COV_RUNS))
+coverage-runs: $(addprefix coverage-run-,$(COV_RUNS)) coverage-runs-jev
 
 cov_report = $(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR) --runs "$(COV_RUNS)" \
 	  --top-runs "$(COV_TOP_RUNS) top-small-cover $(COV_CLOSURE_RUNS)" --exclusions dv/coverage/exclusions.txt \
 	  --cover-points dv/coverage/cover_points.txt > $(COV_DIR)/report.txt; report=$$?; \
 	cat $(COV_DIR)/report.txt
 
+# the engine's figures cover its own sources under rtl/jev; the shared library, RAM wrappers,
+# FIFO and burst generator that it reuses are counted with the precoder
+cov_report_jev = $(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR) --runs "$(COV_JEV_RUNS)" \
+	  --top-runs "$(COV_JEV_TOP_RUNS)" --only rtl/jev/ --unit-depth 2 --name jev --shared-build jev-build \
+	  --job-line ': status (0x[0-9a-fA-F]{8}), ' --exclusions dv/coverage/exclusions_jev.txt \
+	  --cover-points dv/coverage/cover_points_jev.txt > $(COV_DIR)/report-jev.txt; report_jev=$$?; \
+	echo; echo "Jacobi engine"; cat $(COV_DIR)/report-jev.txt
+
 coverage:
 	rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs; runs=$$?; \
-	$(cov_report); \
-	if [ $$runs -ne 0 ] || [ $$report -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
+	$(cov_report); $(cov_report_jev); \
+	if [ $$runs -ne 0 ] || [ $$report -ne 0 ] || [ $$report_jev -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
+
+# the engine alone
+coverage-jev:
+	rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs-jev; runs=$$?; \
+	$(cov_report_jev); \
+	if [ $$runs -ne 0 ] || [ $$report_jev -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
 
 # the runs of make ci, which start in a fresh tree from the jobs of that make
 ci-coverage: coverage-runs
-	@$(cov_report); \
-	if [ $$report -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
+	@$(cov_report); $(cov_report_jev); \
+	if [ $$report -ne 0 ] || [ $$report_jev -ne 0 ]; then echo "coverage: failed, see $(COV_DIR)"; exit 1; fi
