@@ -162,15 +162,16 @@ module ust_jdma_store (
   assign m_axi_bready = st_run;
 
   // slice buffer of the eigenvector stream
-  reg [UST_JEV_SLICE_W-1:0] sb_entry[0:SB_DEPTH-1];
+  // one vector of flops rather than an array, which synthesis would take for a memory
+  reg [SB_DEPTH*UST_JEV_SLICE_W-1:0] sb_bank;
   reg [SB_PTR_W-1:0] sb_wr;
   reg [SB_PTR_W-1:0] sb_rd;
   reg [SB_CNT_W-1:0] sb_count;
-  wire [UST_JEV_SLICE_W-1:0] sb_head = sb_entry[sb_rd];
+  wire [UST_JEV_SLICE_W-1:0] sb_head = sb_bank[sb_rd*UST_JEV_SLICE_W+:UST_JEV_SLICE_W];
   wire sb_pop;
 
   always @(posedge clk) begin
-    if (jrot_vec_valid) sb_entry[sb_wr] <= jrot_vec_data;
+    if (jrot_vec_valid) sb_bank[sb_wr*UST_JEV_SLICE_W+:UST_JEV_SLICE_W] <= jrot_vec_data;
   end
 
   always @(posedge clk or negedge rst_n) begin
