@@ -68,7 +68,7 @@ mutants-precoder:
 	$(PYTHON) dv/mutants/mutants.py run
 
 mutants-jev:
-	$(PYTHON) dv/mutants/mutants.py --block jev run
+	$(PYTHON) dv/mutants/mutants.py --block jev run --timeout 1800
 
 # Every check of CI runs in one make, so that they share one pool of jobs. Prerequisites start in
 # the order listed, so the longest runs are named first, the engine's among them.
