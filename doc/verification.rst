@@ -136,6 +136,15 @@ It fails when a run fails, a test fails or a figure cannot be computed. A figure
 cover point not hit is printed as a miss. The exclusions are listed in
 ``dv/coverage/exclusions.txt``, each with its reason.
 
+The Jacobi engine is measured the same way in runs of its own: every test of ``test_jev_top``
+on one model, and the testbenches of ``ust_jang``, of the sweep core (``tb_jcore``, without
+``test_order_every_size``) and of ``ust_jdma`` with ``ust_jctl``. Its figures count the files
+under ``rtl/jev`` and are reported apart from the precoder's, per unit folder and in total,
+against the same 90%. The library modules, RAM wrappers, FIFO and burst generator that it reuses
+are counted with the precoder. Its exclusions and cover points are listed in
+``dv/coverage/exclusions_jev.txt`` and ``dv/coverage/cover_points_jev.txt``, and its status points
+read the completion that the engine's testbench logs for every job.
+
 Cover points are of three kinds. An RTL point is the innermost coverage point that holds one
 named source line, for example the arm that sets ``NONMONOTONE`` in the sequencer. Only clocked
 arms are used, because an arm of combinational logic is also taken while no job needs it. A
@@ -154,6 +163,20 @@ seed of its own) added two rows on control lines, drawn in one ``shuf`` over the
 units. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
 own copy of the tree under ``build/mutants`` and runs that target, which must fail. At most two
 rows are waived, each with its reason. An open row is a known survivor.
+
+The Jacobi engine has 30 rows of its own in ``dv/mutants/mutants_jev.tsv``, drawn by
+``mutants.py --block jev draw`` on a seed of its own from the folders of its units under
+``rtl/jev``, with shares of 6 for ``ust_jang`` and ``ust_jrot``, 5 for ``ust_jctl`` and
+``ust_jdma`` and 4 for ``ust_jout`` and ``ust_jseq``. The draw takes half of each share, rounded
+up, from control lines where the unit has them, which gives 15 control rows of 30 (``ust_jang``
+has only two control lines that the draw can take).
+``ust_jmem`` has no share, because each of its lines that holds an operator of the list is a wire
+declaration, which the draw leaves out. Shared modules that a unit's file list names from the
+precoder's folders are left out of its lines. Each row names the test that reaches its unit:
+``test-jang``, ``test-jrot`` for the sweep core, ``test-jdma`` for ``ust_jdma`` and ``ust_jctl``,
+and ``test-jev`` for ``ust_jout``, which has no testbench of its own. ``make mutants`` runs both
+tables, the engine's rows of the units listed in ``dv/mutants/ci_units_jev.txt``, each on its own
+copy under ``build/mutants/jev-ID``, and its proofs, if any, live in ``dv/mutants/eqy_jev``.
 
 A row whose fault no test can see is proved equivalent with eqy instead.
 ``dv/mutants/mutants.py prove ID`` runs ``dv/mutants/eqy/ID.eqy`` on a copy of the RTL and a
