@@ -1306,7 +1306,7 @@ Each lane takes element j of p and of q and forms p' = c_p p - conj(s) q and q' 
 with c_p = c_q = c during the sweeps. The two complex products are ``ust_cmul`` (seven cycles)
 and the four real products ``ust_fp_mul`` (three cycles, then delayed four). The final sums are
 ``ust_fp_add``, so a lane takes 11 cycles and every product and sum is rounded as the arithmetic
-rules say. Elements at or above M are zeroed as they enter the lanes and again at the Gram input.
+rules say. Elements at or above M are zeroed as they leave the lanes and again at the Gram input.
 The half of p that waits for q is held in a slice register, and the second half of q in a half
 register. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
 scale pass c_p is 1/sigma and s is zero, so p' is the product of each part with 1/sigma rounded

@@ -118,17 +118,6 @@ module ust_jrot (
   wire [1:0] rot_slot_last = rot_pairs[1:0] - 2'd1;
   wire [1:0] rot_slot_extra = rot_pairs[1:0] + 2'd1;
 
-  function [SLICE_W-1:0] mask_slice;
-    input [SLICE_W-1:0] data;
-    input [UST_JEV_SLICE-1:0] keep;
-    integer e;
-    begin
-      for (e = 0; e < UST_JEV_SLICE; e = e + 1) begin
-        mask_slice[e*UST_CWIDE_W+:UST_CWIDE_W] = keep[e] ? data[e*UST_CWIDE_W+:UST_CWIDE_W] :
-            {UST_CWIDE_W{1'b0}};
-      end
-    end
-  endfunction
 
   // operation context, aligned with the read data
   reg [RD_LAT-1:0] arr_valid_pipe;
@@ -181,7 +170,7 @@ module ust_jrot (
   wire [COL_W-1:0] arr_col = arr_col_pipe[RD_LAT-1];
   wire [PAIR_W-1:0] arr_pair = arr_pair_pipe[RD_LAT-1];
   wire [1:0] arr_mode = arr_mode_pipe[RD_LAT-1];
-  wire [SLICE_W-1:0] arr_data = mask_slice(jmem_rd_data, rot_keep[arr_slice]);
+  wire [SLICE_W-1:0] arr_data = jmem_rd_data;
 
   // the p slice waits one cycle for its q slice
   reg [SLICE_W-1:0] p_slice;
@@ -266,8 +255,8 @@ module ust_jrot (
   end
 
   // rotation lanes
-  wire [HALF_W-1:0] lane_p_out;
-  wire [HALF_W-1:0] lane_q_out;
+  wire [HALF_W-1:0] lane_p_raw;
+  wire [HALF_W-1:0] lane_q_raw;
 
   genvar lane;
   generate
@@ -279,8 +268,8 @@ module ust_jrot (
           .lane_cp(lane_cp_in),
           .lane_cq(lane_cq_in),
           .lane_s(lane_s_in),
-          .lane_p_out(lane_p_out[lane*UST_CWIDE_W+:UST_CWIDE_W]),
-          .lane_q_out(lane_q_out[lane*UST_CWIDE_W+:UST_CWIDE_W])
+          .lane_p_out(lane_p_raw[lane*UST_CWIDE_W+:UST_CWIDE_W]),
+          .lane_q_out(lane_q_raw[lane*UST_CWIDE_W+:UST_CWIDE_W])
       );
     end
   endgenerate
@@ -309,6 +298,11 @@ module ust_jrot (
           out_half ? out_keep[LANES+lane] : out_keep[lane]}};
     end
   endgenerate
+
+  // Elements at or above M leave the lanes as zero. The mask is applied here rather than at the
+  // lane input, where its select would sit in front of every multiplier.
+  wire [HALF_W-1:0] lane_p_out = lane_p_raw & out_half_keep_x;
+  wire [HALF_W-1:0] lane_q_out = lane_q_raw & out_half_keep_x;
 
   // write back, p in the cycle of half 1 and q in the next
   reg [HALF_W-1:0] wb_p_lo;
