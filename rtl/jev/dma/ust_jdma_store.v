@@ -311,7 +311,9 @@ module ust_jdma_store (
       if (src_beat_op)
         op_data_s1[i*UST_CWIDE_W+:UST_CWIDE_W] <= (i < BEAT_ELEMS / 2) ?
             src_beat_data[i*UST_CWIDE_W+:UST_CWIDE_W] : {UST_CWIDE_W{1'b0}};
-      else op_data_s1[i*UST_CWIDE_W+:UST_CWIDE_W] <= sel_elem[i*UST_CWIDE_W+:UST_CWIDE_W];
+      else
+        op_data_s1[i*UST_CWIDE_W+:UST_CWIDE_W] <= ((i >= el_pos) && (i < el_seg_end)) ?
+            sel_elem[i*UST_CWIDE_W+:UST_CWIDE_W] : {UST_CWIDE_W{1'b0}};
     end
   end
 
@@ -341,8 +343,8 @@ module ust_jdma_store (
     op_beat_end_s2 <= op_beat_end_s1;
     if (op_elem_s1) begin
       for (i = 0; i < BEAT_ELEMS; i = i + 1) begin
-        op_data_s2[i*UST_BF_ELEM_W+:UST_BF_ELEM_W] <= op_mask_s1[i] ?
-            conv_bf[i*UST_BF_ELEM_W+:UST_BF_ELEM_W] : {UST_BF_ELEM_W{1'b0}};
+        // parts outside the segment were zeroed ahead of the conversion, which keeps them zero
+        op_data_s2[i*UST_BF_ELEM_W+:UST_BF_ELEM_W] <= conv_bf[i*UST_BF_ELEM_W+:UST_BF_ELEM_W];
         op_strb_s2[i*ELEM_BYTES+:ELEM_BYTES] <= {ELEM_BYTES{op_mask_s1[i]}};
       end
     end else begin
