@@ -878,9 +878,9 @@ byte ranges. On every job the testbench checks:
    * - test
      - cases
    * - ``test_registers``
-     - reset values, SLVERR on unlisted addresses, ignored writes of read-only registers, an
-       unaligned read, a misaligned push, partial strobes, a push with no strobe and one whose
-       strobe drops the low byte
+     - reset values, SLVERR on unlisted addresses, ignored writes of read-only registers, W
+       before, with and after AW, an unaligned read, a misaligned push, partial strobes, a push
+       with no strobe and one whose strobe drops the low byte, ``irq`` against ``IRQ_EN``
    * - ``test_small_sizes``
      - M = 2, 3, 4, rank 1, the identity and a diagonal matrix (one sweep, no rotation),
        repeated eigenvalues, the zero matrix
@@ -901,7 +901,10 @@ byte ranges. On every job the testbench checks:
    * - ``test_backpressure``
      - random stalls on all five memory channels and on the register port's B and R, two seeds
    * - ``test_full_queue``
-     - 16 pushes, a 17th refused with SLVERR and ``ERROR[0]``, then all 16 in order
+     - 16 pushes, a 17th refused with SLVERR and ``ERROR[0]`` (both bits when it is also
+       misaligned), the busy bit of a running job, then all 16 in order
+   * - ``test_full_completion_fifo``
+     - 17 jobs with no completion taken until the FIFO is full, then all 17 in order
    * - ``test_register_collisions``
      - a write of one to ``IRQ_STATUS[0]``, reads of ``IRQ_STATUS`` and ``COMP_POP``, a push to a
        full queue and a clear of ``ENABLE``, each swept over the cycles around a completion

@@ -264,13 +264,37 @@ async def test_full_queue(dut):
     assert await bench.push(jobs[-1].addr("desc")) == AxiResp.SLVERR
     assert await bench.read_ok(REG_ERROR) == 0x1
     assert await bench.read_ok(REG_QLEVEL) == jm.QUEUE_DEPTH
-    await bench.write_ok(REG_ERROR, 0x1)
+    assert await bench.push(jobs[-1].addr("desc") + 8) == AxiResp.SLVERR
+    assert await bench.read_ok(REG_ERROR) == 0x3, "a push both full and misaligned sets both bits"
+    await bench.write_ok(REG_ERROR, 0x3)
     await bench.write_ok(REG_CTRL, 1)
     await ClockCycles(dut.clk, 30)
     assert await bench.read_ok(REG_STATUS) & 0x1, "busy clear while the first job runs"
     got = await bench.collect(jm.QUEUE_DEPTH, 20_000)
     report(bench.check(jobs[:-1], expected[:-1], got))
     assert await bench.read_ok(REG_STATUS) == 0x4
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_full_completion_fifo(dut):
+    # 17 jobs with no pop: the 17th waits for room and its completion is not lost
+    bench = await fresh(dut)
+    await bench.write_ok(REG_IRQ_EN, 1)
+    jobs = [random_job(bench, 600 + k, 2, sweeps=1, name="unpopped") for k in range(jm.COMP_DEPTH + 1)]
+    expected = [bench.load(job) for job in jobs]
+    bench.ram.written.clear()
+    bench.port.clear()
+    for job in jobs[:-1]:
+        assert await bench.push(job.addr("desc")) == AxiResp.OKAY
+    await bench.write_ok(REG_CTRL, 1)
+    await ClockCycles(dut.clk, 100)
+    assert await bench.push(jobs[-1].addr("desc")) == AxiResp.OKAY
+    await ClockCycles(dut.clk, 600 * len(jobs))
+    assert await bench.read_ok(REG_STATUS) & 0x8
+    got = await bench.pop_all()
+    got += await bench.collect(len(jobs) - len(got), 20_000) if len(got) < len(jobs) else []
+    report(bench.check(jobs, expected, got))
     bench.assert_clean()
 
 
