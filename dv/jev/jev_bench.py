@@ -386,12 +386,15 @@ class Bench:
         assert bit(self.dut.irq) == 1, f"watchdog: no interrupt within {limit} cycles"
 
     async def pop_all(self):
+        """Takes every waiting completion. A COMP_STATUS read pairs with the next COMP_POP only while
+        STATUS[3] shows a completion waiting, because one may be added between the two reads."""
         taken = []
         while True:
+            if not await self.read_ok(REG_STATUS) & 0x8:
+                return taken
             status = await self.read_ok(REG_COMP_STATUS)
             pop = await self.read_ok(REG_COMP_POP)
-            if not pop >> 31:
-                return taken
+            assert pop >> 31, f"COMP_POP not valid after STATUS showed a completion waiting ({pop:#x})"
             taken.append((pop & 0xFFFF, status))
 
     async def collect(self, count, limit):
