@@ -18,9 +18,10 @@ TOP_TESTS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
+include $(wildcard dv/jev/jev.mk)
 
-.PHONY: all check ci ci-formal lint elab test mutants mutants-prove clean $(addprefix lint-,$(BUILDS)) \
-  $(addprefix elab-,$(BUILDS))
+.PHONY: all check ci ci-formal lint elab test mutants mutants-precoder mutants-jev mutants-prove clean $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS)) lint-jev elab-jev
 
 all: check
 
@@ -30,7 +31,7 @@ include tools/synth.mk
 include tools/pnr.mk
 
 # lint on each shipped build
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-jev
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module ust_top rtl/lint.vlt \
@@ -38,12 +39,22 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --quiet --top ust_top -F rtl/ust_$*.f -F rtl/ram/sim/sim.f
 	@echo "lint: ust_$* passed"
 
+# the Jacobi engine, a block of its own with one build
+lint-jev:
+	verilator --lint-only -Wall --top-module ust_jev rtl/lint.vlt -F rtl/ust_jev.f -F rtl/ram/sim/sim.f
+	slang --quiet --top ust_jev -F rtl/ust_jev.f -F rtl/ram/sim/sim.f
+	@echo "lint: ust_jev passed"
+
 # whole design through the synthesis reader
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-jev
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call check_team_tools)
 	$(call gate_elab,$(ROOT)/build/elab-$*,ust_top,$(ROOT)/rtl/ust_$*.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
+
+elab-jev:
+	$(call check_team_tools)
+	$(call gate_elab,$(ROOT)/build/elab-jev,ust_jev,$(ROOT)/rtl/ust_jev.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
 
 # the coverage runs write results files of their own, which their report reads
 test: $(UNIT_TESTS) $(TOP_TESTS)
@@ -51,12 +62,18 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 # deliberate test bugs of the units listed for CI, each on a copy of the tree; under a parallel
 # make each run takes one of its jobs
-mutants:
+mutants: mutants-precoder mutants-jev
+
+mutants-precoder:
 	$(PYTHON) dv/mutants/mutants.py run
 
+mutants-jev:
+	$(PYTHON) dv/mutants/mutants.py --block jev run --timeout 1800
+
 # Every check of CI runs in one make, so that they share one pool of jobs. Prerequisites start in
-# the order listed, so the longest runs are named first.
-CI_LONGEST := coverage-build-top-small test-top-verilator mutants test-top test-review-case1 \
+# the order listed, so the longest runs are named first, the engine's among them.
+CI_LONGEST := coverage-build-jev coverage-build-top-small mutants-jev test-top-verilator \
+  mutants-precoder test-jev test-jrot-order coverage-run-jrot test-top test-review-case1 \
   test-review test-review-case2 formal-task-ust_dma.both.bounded-18 \
   formal-task-ust_dma.read.bounded-21 formal-task-ust_dma.write.bounded-18 \
   formal-task-ust_mac.bmc.bounded-34 formal-task-ust_dma_burst.progress.induction

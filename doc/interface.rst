@@ -1105,12 +1105,13 @@ Engine memory access order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine reads and writes memory in five commands per job, run one at a time in this order:
-descriptor read (64 bytes), R read, eigenvector store (one beat holding the column exponents,
-then the elements from offset 64), eigenvalue store, record write. A command is left out where
-the outcomes above say so. Each command is split into bursts of at most 16 beats that also end at
-a 4 KB boundary, issues up to 8 bursts before their data or responses return, and starts only
-after every R beat or B response of the command before it has been received. The next job's
-descriptor read is issued only after the completion of the job before it is in the FIFO.
+descriptor read (64 bytes), R read, eigenvector store (one beat holding the column exponents, or
+two when B_out is above 32, then the elements from offset 64), eigenvalue store, record write. A
+command is left out where the outcomes above say so. Each command is split into bursts of at most
+16 beats that also end at a 4 KB boundary, issues up to 8 bursts before their data or responses
+return, and starts only after every R beat or B response of the command before it has been
+received. The next job's descriptor read is issued only after the completion of the job before it
+is in the FIFO.
 
 Loading R
 ~~~~~~~~~
@@ -1159,6 +1160,13 @@ wide format from its rounded alpha, beta and gamma, obey these bounds:
 - the mean of c^2 + |s|^2 - 1 over many rotations of random pairs is within 2^-25 of zero,
 - c and each part of s are within 2^-21 of the exact values for the same alpha, beta and gamma,
   apart from the rule that sets c to one.
+
+The threshold test and the rule that sets c to one are evaluated on the engine's wide alpha,
+beta and gamma with the following values, each product and sum rounded once to 24 significant
+bits at the extended exponent range, so that none of them flushes: g = Re(gamma)^2 + Im(gamma)^2
+(both squares rounded, then their sum), t = tau^2, p = alpha beta and d = beta - alpha. The pair
+is rotated when g > t p, and c is set to one when 4 g < 2^-24 d^2, both compared exactly. Near
+either boundary the outcome follows these rounded values rather than the exact ones.
 
 Each rotated element is formed in the wide format from products and sums rounded as the
 arithmetic rules say. Elements at or above M are zero and stay zero.

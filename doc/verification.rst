@@ -136,6 +136,15 @@ It fails when a run fails, a test fails or a figure cannot be computed. A figure
 cover point not hit is printed as a miss. The exclusions are listed in
 ``dv/coverage/exclusions.txt``, each with its reason.
 
+The Jacobi engine is measured the same way in runs of its own: every test of ``test_jev_top``
+on one model, and the testbenches of ``ust_jang``, of the sweep core (``tb_jcore``, without
+``test_order_every_size``) and of ``ust_jdma`` with ``ust_jctl``. Its figures count the files
+under ``rtl/jev`` and are reported apart from the precoder's, per unit folder and in total,
+against the same 90%. The library modules, RAM wrappers, FIFO and burst generator that it reuses
+are counted with the precoder. Its exclusions and cover points are listed in
+``dv/coverage/exclusions_jev.txt`` and ``dv/coverage/cover_points_jev.txt``, and its status points
+read the completion that the engine's testbench logs for every job.
+
 Cover points are of three kinds. An RTL point is the innermost coverage point that holds one
 named source line, for example the arm that sets ``NONMONOTONE`` in the sequencer. Only clocked
 arms are used, because an arm of combinational logic is also taken while no job needs it. A
@@ -155,6 +164,20 @@ units. Row 40, which drops the solver's saturation flag, was chosen rather than 
 with ``mutants.py add FILE:LINE``, which applies the same fixed list of operators. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
 own copy of the tree under ``build/mutants`` and runs that target, which must fail. At most two
 rows are waived, each with its reason. An open row is a known survivor.
+
+The Jacobi engine has 30 rows of its own in ``dv/mutants/mutants_jev.tsv``, drawn by
+``mutants.py --block jev draw`` on a seed of its own from the folders of its units under
+``rtl/jev``, with shares of 6 for ``ust_jang`` and ``ust_jrot``, 5 for ``ust_jctl`` and
+``ust_jdma`` and 4 for ``ust_jout`` and ``ust_jseq``. The draw takes half of each share, rounded
+up, from control lines where the unit has them, which gives 15 control rows of 30 (``ust_jang``
+has only two control lines that the draw can take).
+``ust_jmem`` has no share, because each of its lines that holds an operator of the list is a wire
+declaration, which the draw leaves out. Shared modules that a unit's file list names from the
+precoder's folders are left out of its lines. Each row names the test that reaches its unit:
+``test-jang``, ``test-jrot`` for the sweep core, ``test-jdma`` for ``ust_jdma`` and ``ust_jctl``,
+and ``test-jev`` for ``ust_jout``, which has no testbench of its own. ``make mutants`` runs both
+tables, the engine's rows of the units listed in ``dv/mutants/ci_units_jev.txt``, each on its own
+copy under ``build/mutants/jev-ID``, and its proofs, if any, live in ``dv/mutants/eqy_jev``.
 
 A row whose fault no test can see is proved equivalent with eqy instead.
 ``dv/mutants/mutants.py prove ID`` runs ``dv/mutants/eqy/ID.eqy`` on a copy of the RTL and a
@@ -903,3 +926,275 @@ clean clone on commits b8af6af and 8ec7c18, and ``make synth`` and ``make accura
 their end on b8af6af, with the two missed targets listed in the README's known issues.
 ``make pnr`` passed on commit 58fca9e, whose RTL, constraints, layout scripts and gate-level tests
 are those of the release.
+
+Jacobi engine
+-------------
+
+The engine ``ust_jev`` is verified at its ports against a reference model written from the
+interface specification (section Jacobi engine). The model (``dv/jev/jev_model.py``) runs a job
+from its descriptor and R image: validation and reject reasons, the load with its scaling,
+conjugation, flush below 2^-126 and NOT_PSD flag, the circle ordering, the threshold test, the
+rotation rule with its c = 1 rule, the stopping rule, the norms, the ranking with ties by index,
+the beam rule, the fraction, the eigenvector scaling and block-floating conversion, the record
+and the status. It runs once in float64 and once with the wide format's rounding at every
+product, sum, Gram entry, c and s where the engine rounds. The float64 truth is
+``scipy.linalg.eigh`` of the loaded A.
+
+Model tests
+~~~~~~~~~~~
+
+``make model-test-jev`` runs in ``make test``. It checks that every step of the ordering is a
+set of disjoint pairs and that every pair meets exactly once per sweep for every M from 2 to 64,
+that a rotation leaves the pair orthogonal and its energy unchanged in both arithmetics, the
+sign and c = 1 rules, the load of scaled, conjugated and flushed elements, every reject reason
+and its precedence, the beam rule against a bit-exact recount, the column conversion, the
+model's wide rounding against the bit-exact arithmetic library, and the model against eigh on
+random covariances at S = 15. The checker of the top-level tests is tested on the model's own
+output and on thirteen faults planted in it (a wrong tag, reason, e_max, eigenvalue, order,
+vector, exponent, B_out or fraction, a stray or missing byte, a status bit and a rotation count),
+each of which it must report, and on planted faults of the command order.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``make test-jev`` (in ``make test``) drives ``ust_jev`` through the register port with an
+AXI4-Lite master and serves its memory port with an AXI RAM model that answers SLVERR on chosen
+byte ranges. On every job the testbench checks:
+
+- every descriptor completes exactly once, in push order, with the model's tag, code and reason;
+- the bytes written are exactly the job's footprint (the B_out exponent bytes and columns, the M
+  eigenvalues, the record), no byte outside any job is written, and bytes whose strobe is off are
+  driven as zero;
+- every burst is INCR, full width, at most 16 beats, ID 0, ``axcache`` 0011, and never crosses
+  4 KB, the five commands come in order with each starting after every response of the one
+  before, and no more than 8 bursts are outstanding;
+- the record against the model: e_max exactly, the sweeps run and rotations exactly unless the
+  model met a pair within its margin of the threshold, exactly one of CONVERGED and NOT_CONVERGED
+  and its agreement with the rotation count, the ratio against tau;
+- B_out and the fraction bit for bit from the emitted eigenvalues by the beam rule;
+- the eigenvalues non-increasing and within 2^-14 lambda_max of the model's;
+- every emitted column normalized (largest mantissa from 16384 to 32767) or zero with exponent
+  zero, a zero column exactly where the eigenvalue is zero and RANK_DEFICIENT is set;
+- every emitted eigenvector inside the span of the model's columns whose eigenvalues lie within
+  2^-11 lambda_max of its own, which compares repeated eigenvalues as subspaces;
+- the emitted eigenvectors orthonormal (E^H E - I within 2^-11, off the diagonal within
+  2^-11 + tau) when the job converged or the model's own columns are orthonormal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``test_registers``
+     - reset values, SLVERR on unlisted addresses, ignored writes of read-only registers, W
+       before, with and after AW, an unaligned read, a misaligned push, partial strobes, a push
+       with no strobe and one whose strobe drops the low byte, ``irq`` against ``IRQ_EN``
+   * - ``test_small_sizes``
+     - M = 2, 3, 4, rank 1, the identity and a diagonal matrix (one sweep, no rotation),
+       repeated eigenvalues, the zero matrix
+   * - ``test_size_sequence``
+     - M = 64 with B_max = M, then M = 63 with B_max = 40, then M = 40, one sweep each (design
+       review JR-1)
+   * - ``test_numeric_corners``
+     - a 60 dB spread, an indefinite R (NOT_PSD), tau = 0 with sweep limits 1 and 8, B_max = M,
+       the energy rule choosing 1, B_max and a middle value, rows quantized apart (non-Hermitian A)
+   * - ``test_vector_parts``
+     - eigenvectors whose largest part is the last element, and largest parts just below and
+       just above 1/2, at 1 - 2^-17 and just above 1/4 (design review JR-5)
+   * - ``test_rejects_then_good``
+     - every reject reason, each followed by a good job
+   * - ``test_bus_errors``
+     - SLVERR on the descriptor, on R, on the exponent beat and on an element beat of the
+       eigenvectors, on the eigenvalues and on the record, each followed by a good job
+   * - ``test_backpressure``
+     - random stalls on all five memory channels and on the register port's B and R, two seeds
+   * - ``test_full_queue``
+     - 16 pushes, a 17th refused with SLVERR and ``ERROR[0]`` (both bits when it is also
+       misaligned), the busy bit of a running job, then all 16 in order
+   * - ``test_full_completion_fifo``
+     - 17 jobs with no completion taken until the FIFO is full, then all 17 in order
+   * - ``test_register_collisions``
+     - a write of one to ``IRQ_STATUS[0]``, reads of ``IRQ_STATUS`` and ``COMP_POP``, a push to a
+       full queue and a clear of ``ENABLE``, each swept over the cycles around a completion
+   * - ``test_reset_mid_sweep``
+     - reset in the first sweep of an M = 64 job, ready and valid signals low in reset, a read of
+       ``ID`` valid in the first cycle after reset, no write after it, then jobs at M = 40 and 7
+   * - ``test_reset_mid_traffic``
+     - reset with half of the R beats in, after the first W beat of the eigenvector store and
+       during the last bursts of the stores, each with no byte outside the job's three areas
+       before it, a read of ``ID`` in the first cycle after it, no write after it and a good job
+   * - ``test_mixed_queue``
+     - twelve jobs queued at once under backpressure: good jobs, rejects, read errors on the
+       descriptor and on R, a write error on the eigenvalues and a misaligned record address
+   * - ``test_random_jobs``
+     - ten jobs on a fixed seed with M up to 20 and random rank, spread, repeats, sweep limit,
+       tau, f and B_max
+
+``make test-jev-long`` runs outside CI: M = 63 with B_max = 40 and M = 64 with B_max = M for
+three sweeps, and jobs at M = 64 and at M = 48 (rank 12, 60 dB) with a sweep limit of 15.
+
+Targets
+~~~~~~~
+
+``make perf-jev`` runs the latency jobs (M = 64 and M = 32, S = 8, tau = 0, B_max = 16, f = 0, no
+backpressure), checks each against the model, and prints the cycles from the descriptor AR
+handshake to the record's B response with the phases seen at the port: descriptor, load, compute
+(last R beat of R to the first AW of the eigenvectors) and stores. ``make perf-jev-32``, which is
+part of ``make test``, runs the M = 32 job only. Lane utilization is inside the engine and is not
+measured at the ports.
+
+``make accuracy-jev`` runs the accuracy campaign of the specification on the engine: 200 seeded
+covariances (M from 2 to 64, rank from 1 to M, spread up to 60 dB, about one in five with
+repeated eigenvalues), S = 8 and tau = 2^-16, each checked against the model as above and
+against eigh by the bounds of Engine accuracy, with the misses printed as a list and counted by
+bound. ``JEV_SEEDS=0-4`` runs a few seeds. ``make accuracy-jev-model`` runs the same campaign on
+the model alone.
+
+Jacobi engine unit tests
+------------------------
+
+``make test-jang`` runs the testbench of the rotation unit ``ust_jang`` (``dv/unit/jang``), with
+its bound checker. Expected values come from ``jang_ref.py``, which evaluates the threshold test,
+the rule that sets c to one and the norm of c and s in exact fractions, and the exact rotation in
+float64. Nothing in it reads the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases and checks
+   * - ``test_random_rotations``
+     - 4,500 column pairs of 2 to 16 complex elements at tau = 0, 2^-16 and 2^-8, with norms up
+       to 2^40 apart and a fifth of the pairs nearly orthogonal. The apply flag against the
+       threshold test, c = 1 exactly under the tiny-rotation rule and never outside it, c and s
+       within 2^-21 of the exact rotation, \|c^2 + \|s\|^2 - 1\| within 2^-22 and its mean within
+       2^-25, the ratio within 2^-20, and the off-diagonal a_p'^H a_q' of the rotated pair, formed
+       in fractions from the exact Gram entries, within 2^-20 of sqrt(alpha beta)
+   * - ``test_special_pairs``
+     - d = 0, gamma = 0, a zero alpha or beta beside a small gamma, norms near 2^-126 and near 64,
+       d = 0 with gamma far below the norms, pad pairs, both sides of the tiny-rotation boundary
+       and both sides of the threshold boundary (thresholds within 3 ulp of it); the same checks
+   * - ``test_norms``
+     - sigma and 1/sigma within 2 ulp over the whole exponent range, at powers of two and their
+       neighbours, and both zero for a zero alpha
+   * - ``test_mixed_order``
+     - rotation and norm requests interleaved with idle cycles: one result per request, in
+       request order, after one fixed latency
+   * - ``test_reset_in_flight``
+     - a reset with requests in flight drops them, and requests right after it are answered
+   * - ``test_chained_rotations``
+     - 10^4 rotations at tau = 0 of a 32-column Hermitian matrix with a 40 dB spread, in the
+       specification's ordering, the columns rotated in float32 with every product and sum
+       rounded as the lanes round them. The Frobenius norm must drift by at most 2^-16 and the
+       singular values and final column norms by at most 2^-14 sigma_max
+
+Measured on the present design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - bound
+     - measured
+   * - latency
+     - fixed
+     - 34 cycles
+   * - largest \|c^2 + \|s\|^2 - 1\|
+     - 2^-22 (4 x 2^-24)
+     - 1.39 x 2^-24 (random), 1.37 x 2^-24 (special)
+   * - mean of c^2 + \|s\|^2 - 1
+     - 2^-25 (0.5 x 2^-24)
+     - +0.001 x 2^-24 (random), -0.012 x 2^-24 (special)
+   * - c and s against the exact rotation
+     - 2^-21
+     - 1.49 x 2^-24
+   * - ratio
+     - 2^-20
+     - 1.67 x 2^-24
+   * - off-diagonal after rotation, relative to sqrt(alpha beta)
+     - 2^-20
+     - 1.8e-7
+   * - sigma, 1/sigma
+     - 2 ulp
+     - 1.40 ulp, 0.57 ulp
+   * - chained test: Frobenius norm, singular values
+     - 2^-16, 2^-14 sigma_max
+     - 2^-24.3, 2^-23.2 sigma_max
+
+The checker ``dv/checkers/jang`` asserts that results come back in request order, exactly one
+per request and within 64 cycles, that no cycle carries both a rotation and a norm request (or
+result), and that a rotation that is not applied is exactly the identity. A copy of the design
+with the pair index taken one stage early made its order assertion fail.
+
+``ust_jout`` has no testbench of its own. Its checker ``dv/checkers/jout`` asserts at
+``jout_done`` that ``jout_order`` is a permutation of the M columns, that the eigenvalues do not
+rise along the ranks (equal ones in column order) and are zero past M - 1, that B_out lies in 1 to
+B_max, that the exponent bytes past B_out - 1 are zero, that RANK_DEFICIENT matches the emitted
+eigenvalues, and that the results hold after done. It was run in a simulation of ``ust_jout``
+alone with a scratch testbench, which is not kept: 60 jobs of M from 2 to 64 passed, and a copy
+of the design with the tie order reversed made it fail.
+
+Sweep core testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``make test-jrot`` and ``make test-jrot-order`` run ``ust_jseq``, ``ust_jrot`` and ``ust_jmem``
+together (``dv/unit/jrot``, top ``tb_jcore``) with the bound checkers of the three units. The
+testbench loads A through the load write port and stands in for ``ust_jang`` and ``ust_jout``:
+it answers each Gram request after a set latency with (c, s) from its own float64 evaluation of
+the specification's rotation rule, rounded to wide, and supplies ``jout_order``, ``jout_inv`` and
+B_out for the scale pass, returning credits after random delays. Its model
+(``jcore_model.py``) holds the column store, applies the same rotations with the lane arithmetic
+of the arithmetic rules, and forms the Gram sums by the fused definition of the
+microarchitecture, both bit for bit. On every job the testbench checks:
+
+- every Gram request (pair, pad flag, alpha, beta, gamma) in order, bit for bit;
+- every sweep step's pairs against the arrangement rule, and every pair of columns meeting exactly
+  once in each sweep;
+- no read of a slice whose write is in flight, and no written slice with a nonzero element at or
+  above M;
+- the record fields (sweeps run, rotations and largest ratio of the last sweep, CONVERGED) against
+  the stopping rule applied to the testbench's own rotations;
+- every norm request (column, alpha, largest part) and every eigenvector slice of the scale pass,
+  bit for bit, and never more than four slices without credit;
+- for a converged job scaled by one, the column norms against ``numpy.linalg.eigvalsh`` of the
+  loaded matrix within 2^-14 lambda_max;
+- a cycle watchdog on every job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``test_small_sizes``
+     - M = 2 to 9, eight sweeps at the default threshold, each converged and checked against the
+       eigenvalues (M' = 2 and the last pair of every step)
+   * - ``test_order_every_size``
+     - one sweep at tau = 0 at every even M' from 2 to 64 (``make test-jrot-order``)
+   * - ``test_masking``
+     - M = 13, 37 and 50 with nonzero data past M in every slice and column and in the pad
+       column's rows at or above M
+   * - ``test_latency_and_credits``
+     - rotation latency varying from 40 to 70 cycles, credits returned after up to 20 cycles,
+       rank 3 and rank 5 matrices, shuffled ranks, B_out below M and a zero 1/sigma
+   * - ``test_reset_mid_job``
+     - a reset 300 cycles into an M = 40 job, then an M = 9 job
+   * - ``test_step_period``
+     - step periods at M = 8, 16, 32, 48 and 64 with the rotation latency of ``ust_jang``, lane
+       utilization at M = 64 (at least 90%), eight sweeps at M = 32, and M = 32 with the rotation
+       unit ten cycles slower
+
+The checkers ``dv/checkers/jseq``, ``dv/checkers/jrot`` and ``dv/checkers/jmem`` assert that no
+slice is read while a write of it is in flight, that the k-th issue of pair i in the sweeps comes
+after the k-th rotation returned for pair i, that a returned rotation never overwrites one not
+yet used, that no more than four eigenvector slices are outstanding, that Gram requests come for
+pairs 0 to P-1 of every step in turn and that no step is owed one when the norm pass starts, that
+a rotation and a norm request never share a cycle, and that the load and the sweep never write in
+the same cycle.
+
+Two deliberate test bugs, each applied to a copy of one file and run with ``test_small_sizes``,
+were caught: a sequencer that issues a sweep pair without waiting for its rotation failed
+``a_rotation_ready`` at the first pair of step 1, and lanes that take the bubble's second Gram
+operand from the wrong held slot failed the testbench's Gram comparison at pass 1.
+
+At the top level (``make perf-jev``, with ``ust_jang`` answering after 34 cycles) the latency jobs
+took 68,321 cycles at M = 64 and 17,909 at M = 32, against 75,000 and 24,000.

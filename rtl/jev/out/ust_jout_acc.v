@@ -1,0 +1,215 @@
+module ust_jout_acc (
+    clk,
+    rst_n,
+    start,
+    length,
+    sigma_list,
+    sums,
+    done
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ust_fmt.vh"
+  `include "ust_jev.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ENTRIES = UST_JEV_COLS;
+  localparam MANT_W = UST_WIDE_FRAC_W + 1;
+  localparam EXTRA_W = 3;
+  localparam ALIGN_W = MANT_W + EXTRA_W;
+  localparam SHIFT_W = 5;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [UST_EXP_W-1:0] FAR_SHIFT = ALIGN_W;
+
+  input clk;
+  input rst_n;
+  input start;
+  input [UST_JEV_DIM_W-1:0] length;
+  input [UST_JEV_LIST_W-1:0] sigma_list;
+  output [UST_JEV_LIST_W-1:0] sums;
+  output done;
+
+  // S_b = S_(b-1) + sigma_b, rounded, over the list in rank order. The list falls, so every
+  // sigma is at most the sum it joins and the sum's exponent grows by at most one a step.
+  // Each sigma is aligned one cycle ahead to the exponent the sum had then and to one more,
+  // and the add picks the alignment that the last step left, which keeps the loop to one cycle.
+
+  // fetch
+  reg [UST_JEV_DIM_W-1:0] acc_index;
+  reg acc_fetch;
+  reg acc_valid_f;
+  reg acc_first_f;
+  reg acc_last_f;
+  reg [UST_JEV_COL_W-1:0] acc_slot_f;
+  reg [UST_WIDE_W-2:0] acc_sigma_f;
+
+  wire acc_fetch_last = (acc_index + 1'b1 == length);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_fetch   <= 1'b0;
+      acc_index   <= {UST_JEV_DIM_W{1'b0}};
+      acc_valid_f <= 1'b0;
+    end else begin
+      if (start) begin
+        acc_fetch <= 1'b1;
+        acc_index <= {UST_JEV_DIM_W{1'b0}};
+      end else if (acc_fetch) begin
+        acc_fetch <= !acc_fetch_last;
+        acc_index <= acc_index + 1'b1;
+      end
+      acc_valid_f <= acc_fetch && !start;
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_first_f <= (acc_index == 0);
+    acc_last_f  <= acc_fetch_last;
+    acc_slot_f  <= acc_index[UST_JEV_COL_W-1:0];
+    acc_sigma_f <= sigma_list[UST_WIDE_W*acc_index[UST_JEV_COL_W-1:0]+:UST_WIDE_W-1];
+  end
+
+  // align
+  reg [UST_EXP_W-1:0] acc_sum_exp;
+  reg [UST_EXP_W-1:0] acc_sum_exp1;
+  reg [UST_EXP_W-1:0] acc_sum_exp2;
+  reg [UST_WIDE_FRAC_W-1:0] acc_sum_frac;
+  reg acc_bump;
+
+  reg acc_valid_p;
+  reg acc_first_p;
+  reg acc_last_p;
+  reg [UST_JEV_COL_W-1:0] acc_slot_p;
+  reg [UST_WIDE_W-2:0] acc_sigma_p;
+  reg [ALIGN_W-1:0] acc_aligned0_p;
+  reg [ALIGN_W-1:0] acc_aligned1_p;
+
+  function [ALIGN_W-1:0] aligned;
+    input [UST_WIDE_W-2:0] value;
+    input [UST_EXP_W-1:0] base;
+    input extra;
+    reg [UST_EXP_W-1:0] shift;
+    reg [2*ALIGN_W-1:0] wide;
+    begin
+      shift = base - value[SIGN_BIT-1:EXP_LSB] + {{(UST_EXP_W - 1) {1'b0}}, extra};
+      wide  = {1'b1, value[EXP_LSB-1:0], {EXTRA_W{1'b0}}, {ALIGN_W{1'b0}}} >> shift[SHIFT_W-1:0];
+      if (value[SIGN_BIT-1:EXP_LSB] == EXP_ZERO) begin
+        aligned = {ALIGN_W{1'b0}};
+      end else if (shift >= FAR_SHIFT) begin
+        aligned = {{(ALIGN_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        aligned = {wide[2*ALIGN_W-1:ALIGN_W+1], wide[ALIGN_W] | (|wide[ALIGN_W-1:0])};
+      end
+    end
+  endfunction
+
+  // the sum before the first add is the first sigma, still in the align stage
+  wire [UST_EXP_W-1:0] acc_base = acc_first_p ? acc_sigma_p[SIGN_BIT-1:EXP_LSB] : acc_sum_exp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_p <= 1'b0;
+    end else begin
+      acc_valid_p <= acc_valid_f;
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_first_p <= acc_first_f;
+    acc_last_p <= acc_last_f;
+    acc_slot_p <= acc_slot_f;
+    acc_sigma_p <= acc_sigma_f;
+    acc_aligned0_p <= aligned(acc_sigma_f, acc_base, 1'b0);
+    acc_aligned1_p <= aligned(acc_sigma_f, acc_base, 1'b1);
+  end
+
+  // add and round; the sum and both rounded sums are formed at once, so the loop holds one add
+  // and a select
+  localparam TOTAL_W = ALIGN_W + 2;
+  localparam [TOTAL_W-1:0] ROUND_LOW = 1 << EXTRA_W;
+  localparam [TOTAL_W-1:0] ROUND_HIGH = 1 << (EXTRA_W + 1);
+
+  wire [ALIGN_W-1:0] acc_addend = acc_bump ? acc_aligned1_p : acc_aligned0_p;
+  wire [TOTAL_W-1:0] acc_augend = {3'b001, acc_sum_frac, {EXTRA_W{1'b0}}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TOTAL_W-1:0] acc_total = acc_augend + {2'b00, acc_addend};
+  wire [TOTAL_W-1:0] acc_total_low = acc_augend + {2'b00, acc_addend} + ROUND_LOW;
+  wire [TOTAL_W-1:0] acc_total_high = acc_augend + {2'b00, acc_addend} + ROUND_HIGH;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire acc_carry = acc_total[ALIGN_W];
+  wire acc_round_high = acc_total[EXTRA_W] & (|acc_total[EXTRA_W-1:0] | acc_total[EXTRA_W+1]);
+  wire acc_round_low = acc_total[EXTRA_W-1] & (|acc_total[EXTRA_W-2:0] | acc_total[EXTRA_W]);
+  // without a carry, rounding up can still reach 2 (the low rounded sum carries)
+  wire acc_low_over = acc_round_low & acc_total_low[ALIGN_W];
+
+  // the sum at most doubles, so the carry and the rounding overflow never come together, and
+  // the new exponent is one of two held values
+  wire acc_up = acc_carry | acc_low_over;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [UST_WIDE_FRAC_W-1:0] acc_frac_new = acc_carry ?
+      (acc_round_high ? acc_total_high[ALIGN_W-1:EXTRA_W+1] : acc_total[ALIGN_W-1:EXTRA_W+1]) :
+      acc_low_over ? acc_total_low[ALIGN_W-1:EXTRA_W+1] :
+      acc_round_low ? acc_total_low[ALIGN_W-2:EXTRA_W] : acc_total[ALIGN_W-2:EXTRA_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire acc_sum_zero = (acc_sum_exp == EXP_ZERO);
+
+  reg acc_written;
+  reg acc_last_s;
+  reg [UST_JEV_COL_W-1:0] acc_slot_s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_written <= 1'b0;
+    end else begin
+      acc_written <= acc_valid_p;
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_bump   <= 1'b0;
+    acc_last_s <= acc_last_p;
+    acc_slot_s <= acc_slot_p;
+    if (acc_valid_p && acc_first_p) begin
+      acc_sum_exp  <= acc_sigma_p[SIGN_BIT-1:EXP_LSB];
+      acc_sum_exp1 <= acc_sigma_p[SIGN_BIT-1:EXP_LSB] + 1'b1;
+      acc_sum_exp2 <= acc_sigma_p[SIGN_BIT-1:EXP_LSB] + {{(UST_EXP_W - 2) {1'b0}}, 2'd2};
+      acc_sum_frac <= acc_sigma_p[EXP_LSB-1:0];
+    end else if (acc_valid_p && !acc_sum_zero) begin
+      acc_sum_exp <= acc_up ? acc_sum_exp1 : acc_sum_exp;
+      acc_sum_exp1 <= acc_up ? acc_sum_exp2 : acc_sum_exp1;
+      acc_sum_exp2 <= acc_up ? acc_sum_exp2 + 1'b1 : acc_sum_exp2;
+      acc_sum_frac <= acc_frac_new;
+      acc_bump <= acc_up;
+    end
+  end
+
+  // each sum is stored a cycle after it forms, off the loop
+  reg [UST_WIDE_W-1:0] acc_sums[0:ENTRIES-1];
+  reg acc_done;
+
+  always @(posedge clk) begin
+    if (acc_written) begin
+      acc_sums[acc_slot_s] <= {1'b0, acc_sum_exp, acc_sum_frac};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_done <= 1'b0;
+    end else begin
+      acc_done <= acc_written && acc_last_s;
+    end
+  end
+
+  genvar i;
+  generate
+    for (i = 0; i < ENTRIES; i = i + 1) begin : g_sum
+      assign sums[UST_WIDE_W*i+:UST_WIDE_W] = acc_sums[i];
+    end
+  endgenerate
+
+  assign done = acc_done;
+
+endmodule
