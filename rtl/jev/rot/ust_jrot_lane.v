@@ -32,6 +32,7 @@ module ust_jrot_lane (
       .clk(clk),
       .a(lane_q),
       .b(lane_s),
+      .b_cross(lane_s),
       .conj_b(1'b1),
       .y(lane_sq)
   );
@@ -40,6 +41,7 @@ module ust_jrot_lane (
       .clk(clk),
       .a(lane_p),
       .b(lane_s),
+      .b_cross(lane_s),
       .conj_b(1'b0),
       .y(lane_sp)
   );
