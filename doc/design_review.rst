@@ -455,3 +455,106 @@ rounds.
        equal mu.
      - ``make accuracy``; ``test_float_run`` (each search rule of the reference, and
        ``test_textbook_equals_push_through``)
+
+Jacobi engine
+-------------
+
+The plan of the Jacobi engine was reviewed before design work by working ordinary jobs, limits,
+errors and the budgets through it. The rotation formula, the dependence of each pair on pairs
+i - 1 and i + 1 of the step before, the M = 64 budget and the rotation chain were found
+consistent. The rows JR-1 to JR-5 are that review's cases. The rows E1 to E4 were found while the
+engine was designed and tested, and record where the specification departs from the plan or
+leaves a plan target unmet. Top-level tests are named as module and test of ``dv/jev``, unit
+tests by their make target and test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - JR-1
+     - A job at M = 64, then one at M = 63 or 40 (or any job after a reset in mid-job). A load that
+       writes only M elements of M columns leaves the pad column and elements M to 63 of every
+       column holding the earlier job's data, which then enter every Gram sum, rotate and rank
+       among the eigenvalues with no flag.
+     - high
+     - The load writes every slice that a sweep reads, zero past element M - 1, and the whole pad
+       column for odd M. The lanes and the Gram sums mask elements at or above M, pad pairs are
+       the identity, and the pad column is not ranked.
+     - ``test_jev_top.test_size_sequence`` (M = 64, 63, 40 against the model);
+       ``test_jev_top.test_reset_mid_sweep`` (a smaller job after a reset in mid-sweep);
+       ``test-jrot`` ``test_masking``
+   * - JR-2
+     - At the last pair of every step two Grams of the next step complete in the same cycles, and
+       at M = 2 the only pair of the next step is the same pair, whose columns leave the lanes
+       together, so no column is ever held and the sequencer waits forever after the first pass.
+     - high
+     - The Gram path takes both completions at a step's last pair, and at M' = 2 takes both
+       columns of the pair straight from the lanes.
+     - ``test_jev_top.test_small_sizes`` (M = 2, 3, 4 with a cycle watchdog); ``test-jrot``
+       ``test_small_sizes``; ``test-jrot-order`` ``test_order_every_size`` (every even M' from
+       2 to 64); the bound checkers of ``ust_jseq`` and ``ust_jrot``
+   * - JR-3
+     - At M = 32 the chain from the issue of a pair to the issue of its dependent pair of the next
+       step is about 88 cycles with a tree of wide adds in the Gram sums, so the job takes about
+       23,200 cycles against 24,000, and every register added to the chain costs about 250.
+     - medium
+     - Each Gram sum is one fused dot product per lane group, and ``ust_jang`` forms c and s in
+       34 cycles. The chain and its figures are in the microarchitecture.
+     - ``perf-jev-32`` (``test_jev_perf.test_latency`` at M = 32 with its per-phase breakdown);
+       ``perf-jev`` (M = 32 and 64); ``test-jrot`` ``test_step_period``
+   * - JR-4
+     - A rotation whose c^2 + |s|^2 is 3 ulp off in the same direction every time moves every
+       sigma by about 2^-13.4 over the 504 rotations of a column at M = 64, beyond the accuracy
+       bound, and recomputing the norms at the end does not help.
+     - medium
+     - c^2 + |s|^2 is within 2^-22 of one and its mean within 2^-25, by a final correction of
+       (c, s) in ``ust_jang``, and c is exactly one when 4 |gamma|^2 < 2^-24 d^2.
+     - ``test-jang`` ``test_random_rotations``, ``test_special_pairs`` and
+       ``test_chained_rotations`` (10^4 rotations through the lane arithmetic)
+   * - JR-5
+     - The block-floating conversion of an eigenvector needs the column's exponent before its
+       first mantissa, but the plan tracked the largest part during the scale pass, after the
+       column had passed.
+     - medium
+     - The norm pass keeps each column's largest part, and ``ust_jout`` forms the exponent from
+       that part times the rounded 1/sigma before the scale pass starts.
+     - ``test_jev_top.test_vector_parts`` (largest part in the last element, and largest parts
+       just below and just above a power of two)
+   * - E1
+     - The plan's eigenvector store wrote one beat of column exponents, but at 256 bits a beat
+       holds 32 exponent bytes, and B_out can reach 64.
+     - medium
+     - The store writes two exponent beats when more than 32 columns are emitted, with strobes
+       on bytes 0 to B_out - 1 only.
+     - ``test_jev_top.test_size_sequence`` (B_max = 64 and 40)
+   * - E2
+     - The plan's accuracy campaign asks every job to converge within eight sweeps at
+       tau = 2^-16. The threshold test is relative to the pair's own norms, so columns that hold
+       only rounding noise (a rank-deficient R, or eigenvalues below the wide format's resolution
+       at a 60 dB spread) keep meeting it, and the specification's algorithm in float64 ends 169
+       of the 200 jobs NOT_CONVERGED after eight sweeps.
+     - high
+     - Not adopted in this revision. A floor under the threshold test, relative to the largest
+       column norm rather than to the pair's own, would stop rotations among noise columns; it
+       changes the plan's convergence rule and needs a review of its own. The miss is listed.
+     - ``accuracy-jev-model`` (the model alone on the 200 covariances); ``accuracy-jev``
+   * - E3
+     - The plan keeps the table of (c, s) in ``ust_jang``, indexed by pair.
+     - low
+     - ``ust_jang`` returns its results as a stream in request order, and ``ust_jseq`` keeps the
+       table beside its issue logic, which is where the table is read.
+     - the bound checker of ``ust_jseq`` (no pair issued before its rotation is in the table)
+   * - E4
+     - A check that compares the number of sweeps run with the model's, on an M = 2 pair with
+       eigenvalues 1 and 0.001, fails either way by rounding: the small column is formed by
+       cancellation, so its ratio in the second sweep is noise of the order of tau.
+     - low
+     - The testbench's margin of a pair adds 2^-18 times the ratio of the largest column norm to
+       the pair's smaller one, and sweep counts are compared only where no pair of the model lies
+       within its margin.
+     - ``test_jev_top.test_rejects_then_good`` and every job of ``test_jev_check``
