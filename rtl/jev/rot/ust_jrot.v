@@ -236,20 +236,25 @@ module ust_jrot (
       {hi_bubble, 1'b1, hi_slice, hi_last, hi_pair, hi_mode, hi_colp, hi_colq} :
       {arr_bubble, 1'b0, arr_slice, 1'b0, arr_pair, arr_mode, p_col, arr_col};
 
-  reg [LANE_LAT-1:0] lane_valid_pipe;
-  reg [CTX_W-1:0] lane_ctx_pipe[0:LANE_LAT-1];
+  // The lane inputs are registered per lane after the half select, so that neither the select
+  // nor the broadcast of c and s sits in front of the multipliers. Keep stops synthesis from
+  // merging the copies of c and s.
+  localparam LANE_PIPE = LANE_LAT + 1;
+
+  reg [LANE_PIPE-1:0] lane_valid_pipe;
+  reg [CTX_W-1:0] lane_ctx_pipe[0:LANE_PIPE-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_valid_pipe <= {LANE_LAT{1'b0}};
+      lane_valid_pipe <= {LANE_PIPE{1'b0}};
     end else begin
-      lane_valid_pipe <= {lane_valid_pipe[LANE_LAT-2:0], lane_valid_in};
+      lane_valid_pipe <= {lane_valid_pipe[LANE_PIPE-2:0], lane_valid_in};
     end
   end
 
   always @(posedge clk) begin
     lane_ctx_pipe[0] <= lane_ctx_in;
-    for (stage = 1; stage < LANE_LAT; stage = stage + 1) begin
+    for (stage = 1; stage < LANE_PIPE; stage = stage + 1) begin
       lane_ctx_pipe[stage] <= lane_ctx_pipe[stage-1];
     end
   end
@@ -261,13 +266,27 @@ module ust_jrot (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg [UST_CWIDE_W-1:0] lane_p_s0;
+      reg [UST_CWIDE_W-1:0] lane_q_s0;
+      (* keep *)reg [ UST_WIDE_W-1:0] lane_cp_s0;
+      (* keep *)reg [ UST_WIDE_W-1:0] lane_cq_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_s_s0;
+
+      always @(posedge clk) begin
+        lane_p_s0  <= lane_p_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_q_s0  <= lane_q_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_cp_s0 <= lane_cp_in;
+        lane_cq_s0 <= lane_cq_in;
+        lane_s_s0  <= lane_s_in;
+      end
+
       ust_jrot_lane u_lane (
           .clk(clk),
-          .lane_p(lane_p_in[lane*UST_CWIDE_W+:UST_CWIDE_W]),
-          .lane_q(lane_q_in[lane*UST_CWIDE_W+:UST_CWIDE_W]),
-          .lane_cp(lane_cp_in),
-          .lane_cq(lane_cq_in),
-          .lane_s(lane_s_in),
+          .lane_p(lane_p_s0),
+          .lane_q(lane_q_s0),
+          .lane_cp(lane_cp_s0),
+          .lane_cq(lane_cq_s0),
+          .lane_s(lane_s_s0),
           .lane_p_out(lane_p_raw[lane*UST_CWIDE_W+:UST_CWIDE_W]),
           .lane_q_out(lane_q_raw[lane*UST_CWIDE_W+:UST_CWIDE_W])
       );
@@ -275,7 +294,7 @@ module ust_jrot (
   endgenerate
 
   // lane output
-  wire out_valid = lane_valid_pipe[LANE_LAT-1];
+  wire out_valid = lane_valid_pipe[LANE_PIPE-1];
   wire out_bubble;
   wire out_half;
   wire out_slice;
@@ -285,7 +304,7 @@ module ust_jrot (
   wire [COL_W-1:0] out_colp;
   wire [COL_W-1:0] out_colq;
   assign {out_bubble, out_half, out_slice, out_last, out_pair, out_mode, out_colp, out_colq} =
-      lane_ctx_pipe[LANE_LAT-1];
+      lane_ctx_pipe[LANE_PIPE-1];
 
   wire out_work = out_valid && !out_bubble;
   wire out_sweep = out_work && (out_mode == UST_JMODE_SWEEP);
