@@ -1308,7 +1308,8 @@ and the four real products ``ust_fp_mul`` (three cycles, then delayed four). The
 ``ust_fp_add``, so a lane takes 11 cycles and every product and sum is rounded as the arithmetic
 rules say. Elements at or above M are zeroed as they leave the lanes and again at the Gram input.
 The half of p that waits for q is held in a slice register, and the second half of q in a half
-register. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
+register. Each lane registers its operands, c and s after the half select, so that neither the
+select nor the broadcast of c and s sits in front of the multipliers. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
 scale pass c_p is 1/sigma and s is zero, so p' is the product of each part with 1/sigma rounded
 once, and it goes to ``jrot_vec_data`` in place of the store.
 
@@ -1404,8 +1405,10 @@ read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 3
 
    * - link
      - cycles
-   * - read latency, to the lane input
+   * - read latency, to the lane input select
      - 2
+   * - lane input register
+     - 1
    * - rotation lane, second half
      - 12
    * - Gram sums, from the lane output to ``jrot_gram_valid``
@@ -1415,12 +1418,12 @@ read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 3
    * - table write, issue decision, read register
      - 2
    * - total
-     - 67
+     - 68
 
 A step is three cycles longer than the chain, the offset of that read from the start of the
-step, so it takes 70 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
+step, so it takes 71 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
 adds one cycle a step, 248 cycles in eight sweeps at M = 32. Above M = 32 the second slice adds
-two cycles of lane input and four of slice combine (78 cycles a step), and from M = 38 the lane
+two cycles of lane input and four of slice combine (79 cycles a step), and from M = 38 the lane
 work of P + 1 pairs, 4 (P + 1) cycles, is the longer. The sequencer spends one further cycle
 between two steps of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these step periods
 with its stand-in for ``ust_jang`` answering after 34 cycles:
@@ -1432,7 +1435,7 @@ with its stand-in for ``ust_jang`` answering after 34 cycles:
      - cycles a step
      - lane utilization over the sweeps
    * - 8, 16, 32
-     - 70
+     - 71
      - 
    * - 48
      - 101
@@ -1441,9 +1444,9 @@ with its stand-in for ``ust_jang`` answering after 34 cycles:
      - 133
      - 96.3%
 
-With the stand-in 10 cycles slower the step at M = 32 takes 80 cycles. Eight sweeps at M = 32
-and tau = 0 take 17,322 cycles of steps, and the core run from ``jctl_run_start`` to the last
-eigenvector slice of a 32-column scale pass takes 17,734 cycles. The load, the ranking and the
+With the stand-in 10 cycles slower the step at M = 32 takes 81 cycles. Eight sweeps at M = 32
+and tau = 0 take 17,569 cycles of steps, and the core run from ``jctl_run_start`` to the last
+eigenvector slice of a 32-column scale pass takes 17,992 cycles. The load, the ranking and the
 stores of a whole job are not part of that figure.
 
 Rotation unit
