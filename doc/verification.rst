@@ -1073,4 +1073,4 @@ were caught: a sequencer that issues a sweep pair without waiting for its rotati
 operand from the wrong held slot failed the testbench's Gram comparison at pass 1.
 
 At the top level (``make perf-jev``, with ``ust_jang`` answering after 34 cycles) the latency jobs
-took 68,321 cycles at M = 64 and 17,909 at M = 32, against 75,000 and 24,000.
+took 68,331 cycles at M = 64 and 18,163 at M = 32, against 75,000 and 24,000.
