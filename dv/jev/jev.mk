@@ -28,7 +28,7 @@ perf-jev-32: export JEV_PERF_SIZES = 32
 
 perf-jev perf-jev-32:
 	$(call sim_cocotb,$(ROOT)/build/$@,ust_jev,$(JEV_SOURCES),test_jev_perf,$(JEV_PYTHONPATH))
-	@grep -h -e "cycles from the descriptor AR" -e "of eigh" $(ROOT)/build/$@/sim.log | sed 's/.*cocotb.ust_jev *//'
+	@grep -h -e "cycles from the descriptor AR" -e "float64 run" $(ROOT)/build/$@/sim.log | sed 's/.*cocotb.ust_jev *//'
 
 # the accuracy campaign; JEV_SEEDS=0-4 runs a few seeds, and JEV_SHARD names the build folder of
 # one of several runs side by side
