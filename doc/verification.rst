@@ -931,8 +931,10 @@ Targets
 ``make perf-jev`` runs the latency jobs (M = 64 and M = 32, S = 8, tau = 0, B_max = 16, f = 0, no
 backpressure), checks each against the model, and prints the cycles from the descriptor AR
 handshake to the record's B response with the phases seen at the port: descriptor, load, compute
-(last R beat of R to the first AW of the eigenvectors) and stores. ``make perf-jev-32``, which is
-part of ``make test``, runs the M = 32 job only. Lane utilization is inside the engine and is not
+(last R beat of R to the first AW of the eigenvectors) and stores. The eigenvalues of these jobs
+must lie within 2^-14 lambda_max of the float64 run of the same eight sweeps, which bounds the
+drift that a biased rotation would add (design review JR-4), and their distance to eigh is
+logged. ``make perf-jev-32``, which is part of ``make test``, runs the M = 32 job only. Lane utilization is inside the engine and is not
 measured at the ports.
 
 ``make accuracy-jev`` runs the accuracy campaign of the specification on the engine: 200 seeded

@@ -50,7 +50,10 @@ async def test_accuracy_campaign(dut):
         case = jc.campaign(seed)
         job = bench.place(Job(r=case["r"], sweeps=jm.SWEEPS_DEFAULT, tau=jm.TAU_DEFAULT, b_max=case["b_max"],
                               frac=bf.wide_bits(case["frac"]), tag=seed, name=f"seed {seed}"))
-        failures += await bench.run_jobs([job], limit=400_000)
+        found_failures = await bench.run_jobs([job], limit=400_000)
+        for line in found_failures:
+            bench.log.info("seed %d against the model: %s", seed, line)
+        failures += found_failures
         exp = bench.last_expected[0]
         found = observed_misses(bench, job, exp)
         model = jm.accuracy_misses(exp)
