@@ -24,14 +24,20 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(patsubst %.v,%.lib,$(shell cat rtl/ram/sim/sim.f)))
 
 # a unit synthesized alone has no units below it, and its endpoints form one group
-SYNTH_UNITS := $(if $(filter ust_top,$(SYNTH_TOP)),ust_ctl ust_dma ust_mem ust_mac ust_user ust_chol ust_pwr)
+SYNTH_UNITS_ust_top := ust_ctl ust_dma ust_mem ust_mac ust_user ust_chol ust_pwr
+SYNTH_UNITS_ust_jev := ust_jctl ust_jdma ust_jmem ust_jseq ust_jrot ust_jang ust_jout
+SYNTH_UNITS := $(SYNTH_UNITS_$(SYNTH_TOP))
 SYNTH_BLOCKS := ust_fp_add ust_fp_mul ust_cadd ust_cmul ust_fp_narrow ust_fp_widen ust_bf_to_fp \
   ust_fp_to_bf ust_fp_rsqrt ust_fp_log2 ust_fp_rsqrt_table ust_fp_log2_table
 
 SYNTH_REPORTS = $(SYNTH_TOP).v results.txt cells.txt estimate.txt worst_path.txt design_rules.txt \
   self_check.txt summary.txt
 
-.PHONY: synth
+.PHONY: synth synth-jev
+
+# the Jacobi engine at its full size, with the precoder's constraints (its ports are the same)
+synth-jev:
+	$(MAKE) --no-print-directory synth SYNTH_TOP=ust_jev SYNTH_LIST=rtl/ust_jev.f SYNTH_DIR=build/synth-jev
 
 synth:
 	@command -v gatesyn > /dev/null || { echo "synth: gatesyn not found"; exit 1; }
