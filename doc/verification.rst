@@ -1092,3 +1092,28 @@ operand from the wrong held slot failed the testbench's Gram comparison at pass 
 
 At the top level (``make perf-jev``, with ``ust_jang`` answering after 34 cycles) the latency jobs
 took 68,313 cycles at M = 64 and 17,159 at M = 32, against 75,000 and 24,000.
+
+Results of the engine's tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made on the engine as merged at commit cc3673f, on a machine shared with other
+simulations, so the run times are those of a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - outcome
+   * - ``make model-test-jev``
+     - 111 passed
+   * - ``make test-jev``
+     - 15 of 15 passed, 550 us of simulated time in 676 s
+   * - ``make perf-jev``
+     - M = 64: 68,321 cycles against 75,000 (descriptor 3, load 525, compute 67,535, stores
+       258), eigenvalues within 6.3e-6 lambda_max of the float64 run. M = 32: 17,909 cycles
+       against 24,000 (descriptor 3, load 141, compute 17,631, stores 134), within 7.3e-8
+   * - ``make accuracy-jev-model``
+     - 31 of 200 jobs within every bound, in float64 and with the wide rounding, a listed miss
+   * - ``make accuracy-jev``
+     - run in part on the engine of commit 89ab1ba (see the README's known issues)
+
