@@ -1115,5 +1115,9 @@ simulations, so the run times are those of a loaded machine.
    * - ``make accuracy-jev-model``
      - 31 of 200 jobs within every bound, in float64 and with the wide rounding, a listed miss
    * - ``make accuracy-jev``
-     - run in part on the engine of commit 89ab1ba (see the README's known issues)
+     - 124 of 200 seeds on the engine of commit 89ab1ba before it was stopped for time: 21
+       within every bound, as for the model (see the README's known issues)
+   * - ``make test-jev-long``
+     - 2 of 2 passed. The M = 64 job and the M = 48 job (rank 12, 60 dB) converge after 13
+       sweeps, as the model does
 
