@@ -1,7 +1,7 @@
 # what is laid out, each with its top, file list, core utilization and gate-level test, and what is
 # only synthesized and run at gate level
 
-PNR_LAYOUTS := pwr ctl dma mac mem user chol
+PNR_LAYOUTS := pwr ctl dma mac mem user chol mac-large mem-large user-large chol-large
 PNR_NETLISTS := top
 PNR_DENSITY ?= 0.65
 
@@ -55,6 +55,31 @@ PNR_LIST_chol := rtl/ust_small.f
 PNR_UTILIZATION_chol := 40
 PNR_TEST_chol := dv/unit/chol test_chol test_round_sweep
 PNR_CONTROL_chol := chol_ready chol_done chol_mem_req chol_d_req
+
+# the four largest units again at the large build's constants, from the same config and constraints
+PNR_TOP_mac-large := ust_mac
+PNR_LIST_mac-large := rtl/ust_large.f
+PNR_UTILIZATION_mac-large := 50
+PNR_TEST_mac-large := $(PNR_TEST_mac)
+PNR_CONTROL_mac-large := $(PNR_CONTROL_mac)
+
+PNR_TOP_mem-large := ust_mem
+PNR_LIST_mem-large := rtl/ust_large.f
+PNR_UTILIZATION_mem-large := 40
+PNR_TEST_mem-large := $(PNR_TEST_mem)
+PNR_CONTROL_mem-large :=
+
+PNR_TOP_user-large := ust_user
+PNR_LIST_user-large := rtl/ust_large.f
+PNR_UTILIZATION_user-large := 50
+PNR_TEST_user-large := $(PNR_TEST_user)
+PNR_CONTROL_user-large := $(PNR_CONTROL_user)
+
+PNR_TOP_chol-large := ust_chol
+PNR_LIST_chol-large := rtl/ust_large.f
+PNR_UTILIZATION_chol-large := 40
+PNR_TEST_chol-large := $(PNR_TEST_chol)
+PNR_CONTROL_chol-large := $(PNR_CONTROL_chol)
 
 # the whole small build, synthesized and run at gate level but not laid out; the test takes the
 # top-level testbench from dv/top
