@@ -237,8 +237,8 @@ module ust_jrot (
       {arr_bubble, 1'b0, arr_slice, 1'b0, arr_pair, arr_mode, p_col, arr_col};
 
   // The lane inputs are registered per lane after the half select, so that neither the select
-  // nor the broadcast of c and s sits in front of the multipliers. Keep stops synthesis from
-  // merging the copies of c and s.
+  // nor the broadcast of c and s sits in front of the multipliers. Each register copy drives one
+  // multiplier, and keep stops synthesis from merging the copies.
   localparam LANE_PIPE = LANE_LAT + 1;
 
   reg [LANE_PIPE-1:0] lane_valid_pipe;
@@ -266,27 +266,54 @@ module ust_jrot (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      reg [UST_CWIDE_W-1:0] lane_p_s0;
-      reg [UST_CWIDE_W-1:0] lane_q_s0;
-      (* keep *)reg [ UST_WIDE_W-1:0] lane_cp_s0;
-      (* keep *)reg [ UST_WIDE_W-1:0] lane_cq_s0;
-      (* keep *)reg [UST_CWIDE_W-1:0] lane_s_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_p_cmul_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_p_cmul_cross_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_p_mul_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_q_cmul_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_q_cmul_cross_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_q_mul_s0;
+      (* keep *)reg [ UST_WIDE_W-1:0] lane_cp_real_s0;
+      (* keep *)reg [ UST_WIDE_W-1:0] lane_cp_imag_s0;
+      (* keep *)reg [ UST_WIDE_W-1:0] lane_cq_real_s0;
+      (* keep *)reg [ UST_WIDE_W-1:0] lane_cq_imag_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_s_sq_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_s_sq_cross_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_s_sp_s0;
+      (* keep *)reg [UST_CWIDE_W-1:0] lane_s_sp_cross_s0;
 
       always @(posedge clk) begin
-        lane_p_s0  <= lane_p_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
-        lane_q_s0  <= lane_q_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
-        lane_cp_s0 <= lane_cp_in;
-        lane_cq_s0 <= lane_cq_in;
-        lane_s_s0  <= lane_s_in;
+        lane_p_cmul_s0       <= lane_p_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_p_cmul_cross_s0 <= lane_p_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_p_mul_s0        <= lane_p_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_q_cmul_s0       <= lane_q_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_q_cmul_cross_s0 <= lane_q_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_q_mul_s0        <= lane_q_in[lane*UST_CWIDE_W+:UST_CWIDE_W];
+        lane_cp_real_s0      <= lane_cp_in;
+        lane_cp_imag_s0      <= lane_cp_in;
+        lane_cq_real_s0      <= lane_cq_in;
+        lane_cq_imag_s0      <= lane_cq_in;
+        lane_s_sq_s0         <= lane_s_in;
+        lane_s_sq_cross_s0   <= lane_s_in;
+        lane_s_sp_s0         <= lane_s_in;
+        lane_s_sp_cross_s0   <= lane_s_in;
       end
 
       ust_jrot_lane u_lane (
           .clk(clk),
-          .lane_p(lane_p_s0),
-          .lane_q(lane_q_s0),
-          .lane_cp(lane_cp_s0),
-          .lane_cq(lane_cq_s0),
-          .lane_s(lane_s_s0),
+          .lane_p_cmul(lane_p_cmul_s0),
+          .lane_p_cmul_cross(lane_p_cmul_cross_s0),
+          .lane_p_mul(lane_p_mul_s0),
+          .lane_q_cmul(lane_q_cmul_s0),
+          .lane_q_cmul_cross(lane_q_cmul_cross_s0),
+          .lane_q_mul(lane_q_mul_s0),
+          .lane_cp_real(lane_cp_real_s0),
+          .lane_cp_imag(lane_cp_imag_s0),
+          .lane_cq_real(lane_cq_real_s0),
+          .lane_cq_imag(lane_cq_imag_s0),
+          .lane_s_sq(lane_s_sq_s0),
+          .lane_s_sq_cross(lane_s_sq_cross_s0),
+          .lane_s_sp(lane_s_sp_s0),
+          .lane_s_sp_cross(lane_s_sp_cross_s0),
           .lane_p_out(lane_p_raw[lane*UST_CWIDE_W+:UST_CWIDE_W]),
           .lane_q_out(lane_q_raw[lane*UST_CWIDE_W+:UST_CWIDE_W])
       );

@@ -1,10 +1,19 @@
 module ust_jrot_lane (
     clk,
-    lane_p,
-    lane_q,
-    lane_cp,
-    lane_cq,
-    lane_s,
+    lane_p_cmul,
+    lane_p_cmul_cross,
+    lane_p_mul,
+    lane_q_cmul,
+    lane_q_cmul_cross,
+    lane_q_mul,
+    lane_cp_real,
+    lane_cp_imag,
+    lane_cq_real,
+    lane_cq_imag,
+    lane_s_sq,
+    lane_s_sq_cross,
+    lane_s_sp,
+    lane_s_sp_cross,
     lane_p_out,
     lane_q_out
 );
@@ -16,11 +25,20 @@ module ust_jrot_lane (
   localparam DELAY = UST_CMUL_LAT - UST_MUL_LAT;
 
   input clk;
-  input [UST_CWIDE_W-1:0] lane_p;
-  input [UST_CWIDE_W-1:0] lane_q;
-  input [UST_WIDE_W-1:0] lane_cp;
-  input [UST_WIDE_W-1:0] lane_cq;
-  input [UST_CWIDE_W-1:0] lane_s;
+  input [UST_CWIDE_W-1:0] lane_p_cmul;
+  input [UST_CWIDE_W-1:0] lane_p_cmul_cross;
+  input [UST_CWIDE_W-1:0] lane_p_mul;
+  input [UST_CWIDE_W-1:0] lane_q_cmul;
+  input [UST_CWIDE_W-1:0] lane_q_cmul_cross;
+  input [UST_CWIDE_W-1:0] lane_q_mul;
+  input [UST_WIDE_W-1:0] lane_cp_real;
+  input [UST_WIDE_W-1:0] lane_cp_imag;
+  input [UST_WIDE_W-1:0] lane_cq_real;
+  input [UST_WIDE_W-1:0] lane_cq_imag;
+  input [UST_CWIDE_W-1:0] lane_s_sq;
+  input [UST_CWIDE_W-1:0] lane_s_sq_cross;
+  input [UST_CWIDE_W-1:0] lane_s_sp;
+  input [UST_CWIDE_W-1:0] lane_s_sp_cross;
   output [UST_CWIDE_W-1:0] lane_p_out;
   output [UST_CWIDE_W-1:0] lane_q_out;
 
@@ -28,20 +46,22 @@ module ust_jrot_lane (
   wire [UST_CWIDE_W-1:0] lane_sq;
   wire [UST_CWIDE_W-1:0] lane_sp;
 
-  ust_cmul u_cmul_sq (
+  ust_jrot_cmul u_cmul_sq (
       .clk(clk),
-      .a(lane_q),
-      .b(lane_s),
-      .b_cross(lane_s),
+      .a(lane_q_cmul),
+      .a_cross(lane_q_cmul_cross),
+      .b(lane_s_sq),
+      .b_cross(lane_s_sq_cross),
       .conj_b(1'b1),
       .y(lane_sq)
   );
 
-  ust_cmul u_cmul_sp (
+  ust_jrot_cmul u_cmul_sp (
       .clk(clk),
-      .a(lane_p),
-      .b(lane_s),
-      .b_cross(lane_s),
+      .a(lane_p_cmul),
+      .a_cross(lane_p_cmul_cross),
+      .b(lane_s_sp),
+      .b_cross(lane_s_sp_cross),
       .conj_b(1'b0),
       .y(lane_sp)
   );
@@ -52,29 +72,29 @@ module ust_jrot_lane (
 
   ust_fp_mul u_mul_p_real (
       .clk(clk),
-      .a  (lane_cp),
-      .b  (lane_p[UST_WIDE_W-1:0]),
+      .a  (lane_cp_real),
+      .b  (lane_p_mul[UST_WIDE_W-1:0]),
       .y  (lane_cp_p[UST_WIDE_W-1:0])
   );
 
   ust_fp_mul u_mul_p_imag (
       .clk(clk),
-      .a  (lane_cp),
-      .b  (lane_p[UST_CWIDE_W-1:UST_WIDE_W]),
+      .a  (lane_cp_imag),
+      .b  (lane_p_mul[UST_CWIDE_W-1:UST_WIDE_W]),
       .y  (lane_cp_p[UST_CWIDE_W-1:UST_WIDE_W])
   );
 
   ust_fp_mul u_mul_q_real (
       .clk(clk),
-      .a  (lane_cq),
-      .b  (lane_q[UST_WIDE_W-1:0]),
+      .a  (lane_cq_real),
+      .b  (lane_q_mul[UST_WIDE_W-1:0]),
       .y  (lane_cq_q[UST_WIDE_W-1:0])
   );
 
   ust_fp_mul u_mul_q_imag (
       .clk(clk),
-      .a  (lane_cq),
-      .b  (lane_q[UST_CWIDE_W-1:UST_WIDE_W]),
+      .a  (lane_cq_imag),
+      .b  (lane_q_mul[UST_CWIDE_W-1:UST_WIDE_W]),
       .y  (lane_cq_q[UST_CWIDE_W-1:UST_WIDE_W])
   );
 
