@@ -83,8 +83,7 @@ module ust_jout_acc (
   reg acc_last_p;
   reg [UST_JEV_COL_W-1:0] acc_slot_p;
   reg [UST_WIDE_W-2:0] acc_sigma_p;
-  reg [ALIGN_W-1:0] acc_aligned0_p;
-  reg [ALIGN_W-1:0] acc_aligned1_p;
+  reg [ALIGN_W:0] acc_addend_p[0:1][0:2];
 
   function [ALIGN_W-1:0] aligned;
     input [UST_WIDE_W-2:0] value;
@@ -118,41 +117,64 @@ module ust_jout_acc (
 
   always @(posedge clk) begin
     acc_first_p <= acc_first_f;
-    acc_last_p <= acc_last_f;
-    acc_slot_p <= acc_slot_f;
+    acc_last_p  <= acc_last_f;
+    acc_slot_p  <= acc_slot_f;
     acc_sigma_p <= acc_sigma_f;
-    acc_aligned0_p <= aligned(acc_sigma_f, acc_base, 1'b0);
-    acc_aligned1_p <= aligned(acc_sigma_f, acc_base, 1'b1);
   end
 
-  // add and round; the sum and both rounded sums are formed at once, so the loop holds one add
-  // and a select
+  // The rounding constants join each alignment here, off the loop, so that every sum in the
+  // loop is a plain add of two terms.
+  localparam [ALIGN_W:0] ADD_LOW = 1 << EXTRA_W;
+  localparam [ALIGN_W:0] ADD_HIGH = 1 << (EXTRA_W + 1);
+
+  genvar extra;
+  generate
+    for (extra = 0; extra < 2; extra = extra + 1) begin : g_align
+      wire [ALIGN_W:0] acc_aligned = {1'b0, aligned(acc_sigma_f, acc_base, extra == 1)};
+
+      always @(posedge clk) begin
+        acc_addend_p[extra][0] <= acc_aligned;
+        acc_addend_p[extra][1] <= acc_aligned + ADD_LOW;
+        acc_addend_p[extra][2] <= acc_aligned + ADD_HIGH;
+      end
+    end
+  endgenerate
+
+  // add and round for both alignments; the sum and both rounded sums are formed at once, and
+  // the alignment that the last step left is picked at the end, so the loop holds one add and
+  // a select
   localparam TOTAL_W = ALIGN_W + 2;
-  localparam [TOTAL_W-1:0] ROUND_LOW = 1 << EXTRA_W;
-  localparam [TOTAL_W-1:0] ROUND_HIGH = 1 << (EXTRA_W + 1);
 
-  wire [ALIGN_W-1:0] acc_addend = acc_bump ? acc_aligned1_p : acc_aligned0_p;
   wire [TOTAL_W-1:0] acc_augend = {3'b001, acc_sum_frac, {EXTRA_W{1'b0}}};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TOTAL_W-1:0] acc_total = acc_augend + {2'b00, acc_addend};
-  wire [TOTAL_W-1:0] acc_total_low = acc_augend + {2'b00, acc_addend} + ROUND_LOW;
-  wire [TOTAL_W-1:0] acc_total_high = acc_augend + {2'b00, acc_addend} + ROUND_HIGH;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire acc_carry = acc_total[ALIGN_W];
-  wire acc_round_high = acc_total[EXTRA_W] & (|acc_total[EXTRA_W-1:0] | acc_total[EXTRA_W+1]);
-  wire acc_round_low = acc_total[EXTRA_W-1] & (|acc_total[EXTRA_W-2:0] | acc_total[EXTRA_W]);
-  // without a carry, rounding up can still reach 2 (the low rounded sum carries)
-  wire acc_low_over = acc_round_low & acc_total_low[ALIGN_W];
+  wire [1:0] acc_up_of;
+  wire [UST_WIDE_FRAC_W-1:0] acc_frac_of[0:1];
 
-  // the sum at most doubles, so the carry and the rounding overflow never come together, and
-  // the new exponent is one of two held values
-  wire acc_up = acc_carry | acc_low_over;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [UST_WIDE_FRAC_W-1:0] acc_frac_new = acc_carry ?
-      (acc_round_high ? acc_total_high[ALIGN_W-1:EXTRA_W+1] : acc_total[ALIGN_W-1:EXTRA_W+1]) :
-      acc_low_over ? acc_total_low[ALIGN_W-1:EXTRA_W+1] :
-      acc_round_low ? acc_total_low[ALIGN_W-2:EXTRA_W] : acc_total[ALIGN_W-2:EXTRA_W];
-  /* verilator lint_on UNUSEDSIGNAL */
+  generate
+    for (extra = 0; extra < 2; extra = extra + 1) begin : g_add
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [TOTAL_W-1:0] acc_total = acc_augend + {1'b0, acc_addend_p[extra][0]};
+      wire [TOTAL_W-1:0] acc_total_low = acc_augend + {1'b0, acc_addend_p[extra][1]};
+      wire [TOTAL_W-1:0] acc_total_high = acc_augend + {1'b0, acc_addend_p[extra][2]};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire acc_carry = acc_total[ALIGN_W];
+      wire acc_round_high = acc_total[EXTRA_W] & (|acc_total[EXTRA_W-1:0] | acc_total[EXTRA_W+1]);
+      wire acc_round_low = acc_total[EXTRA_W-1] & (|acc_total[EXTRA_W-2:0] | acc_total[EXTRA_W]);
+      // without a carry, rounding up can still reach 2 (the low rounded sum carries)
+      wire acc_low_over = acc_round_low & acc_total_low[ALIGN_W];
+
+      // the sum at most doubles, so the carry and the rounding overflow never come together,
+      // and the new exponent is one of two held values
+      assign acc_up_of[extra] = acc_carry | acc_low_over;
+      assign acc_frac_of[extra] = acc_carry ?
+          (acc_round_high ? acc_total_high[ALIGN_W-1:EXTRA_W+1] :
+           acc_total[ALIGN_W-1:EXTRA_W+1]) :
+          acc_low_over ? acc_total_low[ALIGN_W-1:EXTRA_W+1] :
+          acc_round_low ? acc_total_low[ALIGN_W-2:EXTRA_W] : acc_total[ALIGN_W-2:EXTRA_W];
+    end
+  endgenerate
+
+  wire acc_up = acc_bump ? acc_up_of[1] : acc_up_of[0];
+  wire [UST_WIDE_FRAC_W-1:0] acc_frac_new = acc_bump ? acc_frac_of[1] : acc_frac_of[0];
   wire acc_sum_zero = (acc_sum_exp == EXP_ZERO);
 
   reg acc_written;
