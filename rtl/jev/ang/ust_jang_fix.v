@@ -111,6 +111,7 @@ module ust_jang_fix (
   end
 
   genvar g;
+  genvar g_step;
   generate
     for (g = 0; g < PARTS; g = g + 1) begin : g_part
       wire [UST_EXP_W-1:0] fx_exp = fx_in[g][SIGN_BIT-1:EXP_LSB];
@@ -169,6 +170,28 @@ module ust_jang_fix (
         fx_value_s5 <= {2'b01, fx_value_s4, {GUARD_W{1'b0}}} - fx_corr_hi - fx_corr_lo - 1'b1;
       end
 
+      // The four exponents that normalizing and rounding can give (one less up to two more) are
+      // formed here with their zero tests, which keeps adds out of stage 6.
+      wire [UST_EXP_W-1:0] fx_exp_s4 = fx_value_pipe[g][3][SIGN_BIT-1:EXP_LSB];
+      wire [CALC_W-1:0] fx_exp_try[0:3];
+      reg [CALC_W-1:0] fx_exp_step_s5[0:3];
+      reg [3:0] fx_exp_zero_s5;
+      reg [3:0] fx_exp_field_zero_s5;
+      integer step;
+
+      for (g_step = 0; g_step < 4; g_step = g_step + 1) begin : g_exp
+        localparam [CALC_W-1:0] OFFSET = g_step - 1;
+        assign fx_exp_try[g_step] = {2'b00, fx_exp_s4} + OFFSET;
+      end
+
+      always @(posedge clk) begin
+        for (step = 0; step < 4; step = step + 1) begin
+          fx_exp_step_s5[step] <= fx_exp_try[step];
+          fx_exp_zero_s5[step] <= (fx_exp_try[step] == 0);
+          fx_exp_field_zero_s5[step] <= (fx_exp_try[step][UST_EXP_W-1:0] == EXP_ZERO);
+        end
+      end
+
       // stage 6: normalize and round, then the rotation's own rules
       wire [UST_WIDE_W-1:0] fx_value_in = fx_value_pipe[g][4];
       wire [UST_EXP_W-1:0] fx_exp_in = fx_value_in[SIGN_BIT-1:EXP_LSB];
@@ -182,15 +205,19 @@ module ust_jang_fix (
           fx_mid ? |fx_value_s5[GUARD_W-2:0] : |fx_value_s5[GUARD_W-3:0];
       wire [MANT_W:0] fx_mant_rnd = {1'b0, fx_mant5} +
           {{MANT_W{1'b0}}, fx_guard & (fx_sticky | fx_mant5[0])};
-      wire [CALC_W-1:0] fx_exp_new = {2'b00, fx_exp_in} + {{(CALC_W - 1) {1'b0}}, fx_high} -
-          {{(CALC_W - 1) {1'b0}}, !fx_high && !fx_mid} +
-          {{(CALC_W - 1) {1'b0}}, fx_mant_rnd[MANT_W]};
-      wire [UST_WIDE_W-1:0] fx_fixed = (fx_exp_new == 0) ? UST_WIDE_ZERO :
+      wire fx_round_carry = fx_mant_rnd[MANT_W];
+      wire [1:0] fx_step = fx_high ? {1'b1, fx_round_carry} :
+          fx_mid ? {fx_round_carry, !fx_round_carry} : {1'b0, fx_round_carry};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CALC_W-1:0] fx_exp_new = fx_exp_step_s5[fx_step];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [UST_WIDE_W-1:0] fx_fixed = fx_exp_zero_s5[fx_step] ? UST_WIDE_ZERO :
           {fx_value_in[SIGN_BIT], fx_exp_new[UST_EXP_W-1:0], fx_mant_rnd[UST_WIDE_FRAC_W-1:0]};
-      wire [UST_WIDE_W-1:0] fx_word = (fx_exp_in == EXP_ZERO) ? UST_WIDE_ZERO :
+      wire fx_in_zero = (fx_exp_in == EXP_ZERO);
+      wire [UST_WIDE_W-1:0] fx_word = fx_in_zero ? UST_WIDE_ZERO :
           fx_in_range_s5 ? fx_fixed : fx_value_in;
-      wire fx_flip = (g != 0) && fx_negate_pipe[DEPTH-1] &&
-          (fx_word[SIGN_BIT-1:EXP_LSB] != EXP_ZERO);
+      wire fx_word_zero = fx_in_zero || (fx_in_range_s5 && fx_exp_field_zero_s5[fx_step]);
+      wire fx_flip = (g != 0) && fx_negate_pipe[DEPTH-1] && !fx_word_zero;
 
       always @(posedge clk) begin
         if (g == 0 && (fx_identity_pipe[DEPTH-1] || fx_unit_pipe[DEPTH-1])) begin
