@@ -317,16 +317,18 @@ module ust_jdma_store (
     end
   end
 
-  // stage 2: wide to block-floating by the column's exponent
+  // stages 2 and 3: wide to block-floating by the column's exponent, in two cycles
   wire [UST_JEV_AXI_DW-1:0] conv_bf;
   generate
     for (g = 0; g < BEAT_ELEMS; g = g + 1) begin : g_conv
-      ust_fp_to_bf u_re (
+      ust_jdma_conv u_re (
+          .clk(clk),
           .a(op_data_s1[g*UST_CWIDE_W+:UST_WIDE_W]),
           .exp(op_exp_s1),
           .mant(conv_bf[g*UST_BF_ELEM_W+:UST_BF_MANT_W])
       );
-      ust_fp_to_bf u_im (
+      ust_jdma_conv u_im (
+          .clk(clk),
           .a(op_data_s1[g*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]),
           .exp(op_exp_s1),
           .mant(conv_bf[g*UST_BF_ELEM_W+UST_BF_MANT_W+:UST_BF_MANT_W])
@@ -335,21 +337,36 @@ module ust_jdma_store (
   endgenerate
 
   reg op_valid_s2;
+  reg op_elem_s2;
   reg [UST_JEV_AXI_DW-1:0] op_data_s2;
   reg [BEAT_BYTES-1:0] op_strb_s2;
+  reg [BEAT_ELEMS-1:0] op_mask_s2;
   reg op_beat_end_s2;
 
   always @(posedge clk) begin
+    op_elem_s2 <= op_elem_s1;
+    op_data_s2 <= op_data_s1[UST_JEV_AXI_DW-1:0];
+    op_strb_s2 <= op_strb_s1;
+    op_mask_s2 <= op_mask_s1;
     op_beat_end_s2 <= op_beat_end_s1;
-    if (op_elem_s1) begin
+  end
+
+  reg op_valid_s3;
+  reg [UST_JEV_AXI_DW-1:0] op_data_s3;
+  reg [BEAT_BYTES-1:0] op_strb_s3;
+  reg op_beat_end_s3;
+
+  always @(posedge clk) begin
+    op_beat_end_s3 <= op_beat_end_s2;
+    if (op_elem_s2) begin
       for (i = 0; i < BEAT_ELEMS; i = i + 1) begin
         // parts outside the segment were zeroed ahead of the conversion, which keeps them zero
-        op_data_s2[i*UST_BF_ELEM_W+:UST_BF_ELEM_W] <= conv_bf[i*UST_BF_ELEM_W+:UST_BF_ELEM_W];
-        op_strb_s2[i*ELEM_BYTES+:ELEM_BYTES] <= {ELEM_BYTES{op_mask_s1[i]}};
+        op_data_s3[i*UST_BF_ELEM_W+:UST_BF_ELEM_W] <= conv_bf[i*UST_BF_ELEM_W+:UST_BF_ELEM_W];
+        op_strb_s3[i*ELEM_BYTES+:ELEM_BYTES] <= {ELEM_BYTES{op_mask_s2[i]}};
       end
     end else begin
-      op_data_s2 <= op_data_s1[UST_JEV_AXI_DW-1:0];
-      op_strb_s2 <= op_strb_s1;
+      op_data_s3 <= op_data_s2;
+      op_strb_s3 <= op_strb_s2;
     end
   end
 
@@ -357,18 +374,20 @@ module ust_jdma_store (
     if (!rst_n) begin
       op_valid_s1 <= 1'b0;
       op_valid_s2 <= 1'b0;
+      op_valid_s3 <= 1'b0;
     end else begin
       op_valid_s1 <= src_beat_op || el_step;
       op_valid_s2 <= op_valid_s1;
+      op_valid_s3 <= op_valid_s2;
     end
   end
 
-  // stage 3: beat assembly, segments of one beat merged by their strobes
+  // stage 4: beat assembly, segments of one beat merged by their strobes
   reg [UST_JEV_AXI_DW-1:0] acc_data;
   reg [BEAT_BYTES-1:0] acc_strb;
-  wire [UST_JEV_AXI_DW-1:0] asm_data = acc_data | op_data_s2;
-  wire [BEAT_BYTES-1:0] asm_strb = acc_strb | op_strb_s2;
-  wire wf_push = op_valid_s2 && op_beat_end_s2;
+  wire [UST_JEV_AXI_DW-1:0] asm_data = acc_data | op_data_s3;
+  wire [BEAT_BYTES-1:0] asm_strb = acc_strb | op_strb_s3;
+  wire wf_push = op_valid_s3 && op_beat_end_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,7 +396,7 @@ module ust_jdma_store (
     end else if (wf_push) begin
       acc_data <= {UST_JEV_AXI_DW{1'b0}};
       acc_strb <= {BEAT_BYTES{1'b0}};
-    end else if (op_valid_s2) begin
+    end else if (op_valid_s3) begin
       acc_data <= asm_data;
       acc_strb <= asm_strb;
     end
@@ -429,7 +448,7 @@ module ust_jdma_store (
 
   // command control
   wire st_finish = st_run && (src_state == SRC_END) && st_wgen_idle &&
-      (wf_count == {WF_CNT_W{1'b0}}) && !op_valid_s1 && !op_valid_s2;
+      (wf_count == {WF_CNT_W{1'b0}}) && !op_valid_s1 && !op_valid_s2 && !op_valid_s3;
 
   always @(posedge clk) begin
     if (st_state == ST_IDLE && store_start) begin
