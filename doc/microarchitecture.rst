@@ -1278,7 +1278,9 @@ the eigenvector elements, the eigenvalue beats and the two record beats. Eigenve
 the core wait in a four-entry buffer, one entry per credit, and a second walker takes up to 8
 elements a cycle from the head slice into the output beat, so a column that starts inside a beat
 (M not a multiple of 8) continues the beat of the column before it. The elements are converted
-by ``ust_fp_to_bf`` with the column's exponent from ``jout_vexp``, and the beat is assembled with
+with the column's exponent from ``jout_vexp`` by ``ust_jdma_conv``, which gives the result of
+``ust_fp_to_bf`` over two cycles with a register after the mantissa shift, and the beat is
+assembled with
 a strobe for each element placed. Beats enter an 8-entry W FIFO only into room reserved when the
 beat starts. ``ust_jdma_wlen`` takes each burst length when its address is first shown, before
 AWREADY, and drives WLAST from it, so W never waits for the address handshake.
@@ -1394,13 +1396,16 @@ Rotation lanes
 ^^^^^^^^^^^^^^
 
 Each lane takes element j of p and of q and forms p' = c_p p - conj(s) q and q' = s p + c_q q,
-with c_p = c_q = c during the sweeps. The two complex products are ``ust_cmul`` (seven cycles)
-and the four real products ``ust_fp_mul`` (three cycles, then delayed four). The final sums are
+with c_p = c_q = c during the sweeps. The two complex products are ``ust_jrot_cmul`` (seven cycles),
+which is ``ust_cmul`` with a second copy of its first operand for the cross products, and the
+four real products ``ust_fp_mul`` (three cycles, then delayed four). The final sums are
 ``ust_fp_add``, so a lane takes 11 cycles and every product and sum is rounded as the arithmetic
 rules say. Elements at or above M are zeroed as they leave the lanes and again at the Gram input.
 The half of p that waits for q is held in a slice register, and the second half of q in a half
 register. Each lane registers its operands, c and s after the half select, so that neither the
-select nor the broadcast of c and s sits in front of the multipliers. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
+select nor the broadcast of c and s sits in front of the multipliers. Every multiplier has
+operand registers of its own (three copies of p and of q, two of c_p and of c_q, four of s),
+so that no register bit drives more than one multiplier. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
 scale pass c_p is 1/sigma and s is zero, so p' is the product of each part with 1/sigma rounded
 once, and it goes to ``jrot_vec_data`` in place of the store.
 
