@@ -135,6 +135,7 @@ class Bench:
         norm_expected = None
         norm_seen = []
         vec_seen = []
+        vec_peak = 0
         rank_started = False
         jout_at = vec_at = None
         passes = 0
@@ -283,6 +284,7 @@ class Bench:
             if int(dut.jrot_vec_valid.value):
                 vec_seen.append(int(dut.jrot_vec_data.value))
                 assert len(vec_seen) - credits_returned <= CREDITS, "more eigenvector slices than credits"
+                vec_peak = max(vec_peak, len(vec_seen) - credits_returned)
                 credit_queue.append(now + self.rng.randint(*self.credit_delay))
             if credit_queue and credit_queue[0] <= now:
                 credit_queue.pop(0)
@@ -341,6 +343,7 @@ class Bench:
             "utilization": sweep_reads / span,
             "sweep_cycles": span,
             "grams": gram_count,
+            "vec_peak": vec_peak,
         }
 
     def check_order(self, observed, m, sweeps_run):
@@ -414,6 +417,19 @@ async def test_latency_and_credits(dut):
         result = await bench.run_job(m, 3, TAU_DEFAULT, covariance(m, rng, rank=rank), order=order,
                                      inv=inv, bout=bout)
         bench.log.info("M = %d rank %d: %s", m, rank, result)
+
+
+@cocotb.test()
+async def test_credit_window(dut):
+    """Credits held back in the scale pass: every credit is spent before the pass waits."""
+    bench = await start(dut, credit_delay=(200, 200), seed=6)
+    rng = np.random.default_rng(15)
+    for m in (8, 34):
+        slices = 1 if m <= SLICE else 2
+        result = await bench.run_job(m, 1, TAU_DEFAULT, covariance(m, rng), bout=m)
+        assert result["vec_peak"] == CREDITS, \
+            f"M = {m}: at most {result['vec_peak']} of {CREDITS} slices out ({slices} a rank)"
+        bench.log.info("M = %d: %s", m, result)
 
 
 @cocotb.test()
