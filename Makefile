@@ -61,11 +61,12 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 	$(PYTHON) dv/check_results.py $(filter-out build/coverage/%,$(wildcard build/*/results.xml build/*/*/results.xml))
 
 # deliberate test bugs of the units listed for CI, each on a copy of the tree; under a parallel
-# make each run takes one of its jobs
+# make each run takes one of its jobs. A run shares the machine with the rest of CI, where a
+# unit test can take several times its time alone, so each run is given 30 minutes.
 mutants: mutants-precoder mutants-jev
 
 mutants-precoder:
-	$(PYTHON) dv/mutants/mutants.py run
+	$(PYTHON) dv/mutants/mutants.py run --timeout 1800
 
 mutants-jev:
 	$(PYTHON) dv/mutants/mutants.py --block jev run --timeout 1800
