@@ -508,12 +508,12 @@ tests by their make target and test.
      - ``perf-jev-32`` (``test_jev_perf.test_latency`` at M = 32 with its per-phase breakdown);
        ``perf-jev`` (M = 32 and 64); ``test-jrot`` ``test_step_period``
    * - JR-4
-     - A rotation whose c^2 + |s|^2 is 3 ulp off in the same direction every time moves every
+     - A rotation whose c^2 + \|s\|^2 is 3 ulp off in the same direction every time moves every
        sigma by about 2^-13.4 over the 504 rotations of a column at M = 64, beyond the accuracy
        bound, and recomputing the norms at the end does not help.
      - medium
-     - c^2 + |s|^2 is within 2^-22 of one and its mean within 2^-25, by a final correction of
-       (c, s) in ``ust_jang``, and c is exactly one when 4 |gamma|^2 < 2^-24 d^2.
+     - c^2 + \|s\|^2 is within 2^-22 of one and its mean within 2^-25, by a final correction of
+       (c, s) in ``ust_jang``, and c is exactly one when 4 \|gamma\|^2 < 2^-24 d^2.
      - ``test-jang`` ``test_random_rotations``, ``test_special_pairs`` and
        ``test_chained_rotations`` (10^4 rotations through the lane arithmetic)
    * - JR-5

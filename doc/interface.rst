@@ -1041,7 +1041,7 @@ Engine record and status
    * - 4
      - [10:0] pairs rotated in the last sweep run
    * - 5
-     - largest |gamma| / sqrt(alpha beta) over the pairs of the last sweep run (wide)
+     - largest \|gamma\| / sqrt(alpha beta) over the pairs of the last sweep run (wide)
    * - 6
      - [6:0] B_out
    * - 7
@@ -1143,21 +1143,21 @@ as follows (all on the values before the move), for P >= 2:
 For P = 1 the single pair (0, 1) never moves. A sweep is M' - 1 steps, in which every pair of
 distinct columns meets exactly once, and it ends with the arrangement it started from.
 
-For a pair (p, q) the engine forms alpha = ||a_p||^2, beta = ||a_q||^2 and gamma = a_p^H a_q from
-the columns as they stand at that step. The pair is rotated when |gamma|^2 > tau^2 alpha beta,
+For a pair (p, q) the engine forms alpha = \|\|a_p\|\|^2, beta = \|\|a_q\|\|^2 and gamma = a_p^H a_q from
+the columns as they stand at that step. The pair is rotated when \|gamma\|^2 > tau^2 alpha beta,
 otherwise it is left as it is. A pair with the pad column is never rotated and never counted. A
 rotation replaces the columns by
 
   a_p' = c a_p - conj(s) a_q,   a_q' = s a_p + c a_q
 
-with c real and s complex. With d = beta - alpha, h = sqrt(d^2 + 4 |gamma|^2) and
-q = 1 / sqrt(2 h (h + |d|)), the exact rotation is c = (h + |d|) q and s = sign(d) 2 q gamma,
+with c real and s complex. With d = beta - alpha, h = sqrt(d^2 + 4 \|gamma\|^2) and
+q = 1 / sqrt(2 h (h + \|d\|)), the exact rotation is c = (h + \|d\|) q and s = sign(d) 2 q gamma,
 with sign(0) = +1. It makes the new pair orthogonal, and its angle is at most pi/4. When
-4 |gamma|^2 < 2^-24 d^2 the engine sets c to exactly one. The engine's c and s, formed in the
+4 \|gamma\|^2 < 2^-24 d^2 the engine sets c to exactly one. The engine's c and s, formed in the
 wide format from its rounded alpha, beta and gamma, obey these bounds:
 
-- |c^2 + |s|^2 - 1| <= 2^-22 for every rotation,
-- the mean of c^2 + |s|^2 - 1 over many rotations of random pairs is within 2^-25 of zero,
+- \|c^2 + \|s\|^2 - 1\| <= 2^-22 for every rotation,
+- the mean of c^2 + \|s\|^2 - 1 over many rotations of random pairs is within 2^-25 of zero,
 - c and each part of s are within 2^-21 of the exact values for the same alpha, beta and gamma,
   apart from the rule that sets c to one.
 
@@ -1173,7 +1173,7 @@ arithmetic rules say. Elements at or above M are zero and stay zero.
 
 The job stops after the first sweep that rotated no pair, with CONVERGED, or after sweep S,
 with NOT_CONVERGED when sweep S rotated any pair and CONVERGED when it did not. The rotation
-count and the largest ratio |gamma| / sqrt(alpha beta) in the record are those of the last sweep
+count and the largest ratio \|gamma\| / sqrt(alpha beta) in the record are those of the last sweep
 run, over the pairs without the pad column (a pair with alpha or beta zero has ratio zero). The
 ratio is within 2^-20 of its exact value for the engine's alpha, beta and gamma.
 
@@ -1185,7 +1185,7 @@ rotating until the limit.
 Eigenvalues, ranking and the beam rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the last sweep the engine recomputes alpha_c = ||a_c||^2 of every column c < M from the
+After the last sweep the engine recomputes alpha_c = \|\|a_c\|\|^2 of every column c < M from the
 final columns (within 2^-20 of the exact sum of their stored elements, relative) and sets
 sigma_c = sqrt(alpha_c), within 2 ulp. The columns are ranked by sigma_c in descending order,
 equal values by ascending column index, and eigenvalue i is the sigma of rank i. For positive
@@ -1211,7 +1211,7 @@ Engine accuracy
 For a positive semidefinite R loaded as above, run with S = 8 and tau = 2^-16, and compared with
 scipy.linalg.eigh of the loaded A in float64, every job meets these bounds:
 
-- every eigenvalue within 2^-14 lambda_max of the matching |lambda| from eigh,
+- every eigenvalue within 2^-14 lambda_max of the matching \|lambda\| from eigh,
 - eigenvalues non-increasing,
 - the emitted eigenvectors E, taken back from block-floating form, orthonormal: every entry of
   E^H E - I within 2^-11,

@@ -1220,7 +1220,7 @@ Rotation requests (``ust_jrot`` to ``ust_jang``), at most one a cycle, never ref
      - c and s, exactly one and zero when ``apply`` is low
    * - ``jang_rot_ratio``
      - 32
-     - |gamma| / sqrt(alpha beta), zero for a pad pair or when alpha or beta is zero
+     - \|gamma\| / sqrt(alpha beta), zero for a pad pair or when alpha or beta is zero
 
 Norm pass (``ust_jrot`` to ``ust_jang`` and ``ust_jout``, one column a cycle at most):
 ``jrot_norm_valid``, ``jrot_norm_col`` (6), ``jrot_norm_alpha`` (32) and ``jrot_norm_maxpart``
