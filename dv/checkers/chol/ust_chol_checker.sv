@@ -490,7 +490,8 @@ bind ust_chol_fetch ust_chol_fetch_checker u_fetch_checker (
 );
 
 // The cross products of every lane see the same multiplier as the direct ones, and both halves
-// of a lane the same scale.
+// of a lane the same scale. The copies are loaded in every cycle and never reset, so they agree
+// from the second clock edge on, not before (a random start state).
 module ust_chol_rowop_checker #(
     parameter int LANES = 17,
     parameter int SCALE_W = 34
@@ -502,11 +503,11 @@ module ust_chol_rowop_checker #(
 );
 
   cross_copy_of_multiplier :
-  assert property (@(posedge clk) rowop_cross === rowop_mult);
+  assert property (@(posedge clk) 1'b1 |=> rowop_cross === rowop_mult);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     one_scale_a_lane :
-    assert property (@(posedge clk) rowop_scale[2*lane*SCALE_W+:SCALE_W] ===
+    assert property (@(posedge clk) 1'b1 |=> rowop_scale[2*lane*SCALE_W+:SCALE_W] ===
         rowop_scale[(2*lane+1)*SCALE_W+:SCALE_W]);
   end
 
