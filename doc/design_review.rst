@@ -539,10 +539,24 @@ tests by their make target and test.
        at a 60 dB spread) keep meeting it, and the specification's algorithm in float64 ends 169
        of the 200 jobs NOT_CONVERGED after eight sweeps.
      - high
-     - Not adopted in this revision. A floor under the threshold test, relative to the largest
-       column norm rather than to the pair's own, would stop rotations among noise columns; it
-       changes the plan's convergence rule and needs a review of its own. The miss is listed.
-     - ``accuracy-jev-model`` (the model alone on the 200 covariances); ``accuracy-jev``
+     - Open. No change of the convergence rule meets the target in the trials so far, so none
+       is adopted. At the descriptor's largest limit, S = 15, the specification's rule meets every
+       bound but convergence on 182 of the 200 jobs, in float64 and with the wide rounding alike
+       (``JEV_SWEEPS=15 make accuracy-jev-model``). The 18 that still rotate have M from 33 to 64
+       and spreads from 38 to 59 dB. Three further rules were tried in a copy of the model, in
+       float64 and outside the test suite. A floor under the test relative to the largest column
+       norm of the job (no rotation when \|gamma\| is below 2^-40 to 2^-24 of it) leaves the
+       emitted vectors of small columns unorthogonalized (169 to 171 of 200 at S = 15, with 20 to
+       28 orthonormality misses, and 38 eigenvalue misses at 2^-24). A larger threshold
+       (2^-12 or 2^-13 at S = 15) saves hardly a sweep (181 and 184 of 200, 11.2 sweeps on
+       average against 11.4). Columns ranked by norm before each sweep converge more slowly (163
+       of 200 at S = 15, 23 at S = 8). The slow jobs are those of cyclic one-sided Jacobi on a
+       rank-deficient or graded R, whose loaded A has many eigenvalues near the 16-bit
+       quantization level, not of the arithmetic. Meeting the target needs another sweep budget
+       or another algorithm (a preconditioning factorization of R, or two-sided rotations of R),
+       which is a change of the plan with a review of its own.
+     - ``accuracy-jev-model`` (the model alone on the 200 covariances, ``JEV_SWEEPS`` for other
+       limits); ``accuracy-jev``
    * - E3
      - The plan keeps the table of (c, s) in ``ust_jang``, indexed by pair.
      - low

@@ -9,6 +9,7 @@ JEV_SEEDS ?= 0-199
 model-test-jev test-jev test-jev-long perf-jev perf-jev-32 accuracy-jev accuracy-jev-model: export OPENBLAS_NUM_THREADS = 1
 model-test-jev test-jev test-jev-long perf-jev perf-jev-32 accuracy-jev accuracy-jev-model: export OMP_NUM_THREADS = 1
 perf-jev accuracy-jev accuracy-jev-model: export JEV_SEEDS := $(JEV_SEEDS)
+accuracy-jev-model: export JEV_SWEEPS := $(JEV_SWEEPS)
 
 # pytest exits 5 when it collects nothing, which fails the recipe as any other non-zero code
 model-test-jev:
