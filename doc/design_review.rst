@@ -550,11 +550,13 @@ tests by their make target and test.
        28 orthonormality misses, and 38 eigenvalue misses at 2^-24). A larger threshold
        (2^-12 or 2^-13 at S = 15) saves hardly a sweep (181 and 184 of 200, 11.2 sweeps on
        average against 11.4). Columns ranked by norm before each sweep converge more slowly (163
-       of 200 at S = 15, 23 at S = 8). The slow jobs are those of cyclic one-sided Jacobi on a
+       of 200 at S = 15, 23 at S = 8). Two-sided cyclic rotations of R itself with the same
+       relative test converge on 80 of 200 within eight sweeps and on all 200 within 12. The slow
+       jobs are those of cyclic one-sided Jacobi on a
        rank-deficient or graded R, whose loaded A has many eigenvalues near the 16-bit
        quantization level, not of the arithmetic. Meeting the target needs another sweep budget
-       or another algorithm (a preconditioning factorization of R, or two-sided rotations of R),
-       which is a change of the plan with a review of its own.
+       or another algorithm (for example a preconditioning factorization of R, not tried), which
+       is a change of the plan with a review of its own.
      - ``accuracy-jev-model`` (the model alone on the 200 covariances, ``JEV_SWEEPS`` for other
        limits); ``accuracy-jev``
    * - E3
