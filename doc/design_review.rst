@@ -547,7 +547,7 @@ tests by their make target and test.
        float64 and outside the test suite. A floor under the test relative to the largest column
        norm of the job (no rotation when \|gamma\| is below 2^-40 to 2^-24 of it) leaves the
        emitted vectors of small columns unorthogonalized (169 to 171 of 200 at S = 15, with 20 to
-       28 orthonormality misses, and 38 eigenvalue misses at 2^-24). A larger threshold
+       28 orthonormality misses, and 38 eigenvalue misses at 2^-24; at S = 8, 47 to 95 of 200). A larger threshold
        (2^-12 or 2^-13 at S = 15) saves hardly a sweep (181 and 184 of 200, 11.2 sweeps on
        average against 11.4). Columns ranked by norm before each sweep converge more slowly (163
        of 200 at S = 15, 23 at S = 8). Two-sided cyclic rotations of R itself with the same
