@@ -1242,15 +1242,16 @@ never issued.
 Job control
 ~~~~~~~~~~~
 
-``ust_jctl`` is the precoder's register block with the engine's constants (``ust_jctl_regs``), two
-``ust_ctl_fifo`` instances (the 16-entry queue of descriptor addresses and the 16-entry FIFO of
-``{tag, status}``) and the job sequencer ``ust_jctl_seq``. The sequencer holds one command valid
-until ``jdma_cmd_ready`` takes it and waits for ``jdma_cmd_done`` before the next. The descriptor
-is checked in the cycle after its read ends, from the registered words, and every reason is
-evaluated at once, so the lowest one applies. The record is assembled from registers that are
-cleared when a job is taken and filled at the done of the load and at ``jout_done``, so a job that
-never computes writes zeros in words 2 to 15 without a case of its own. A record write that fails
-changes only the completion: its status keeps bits 16 to 19 and takes code WRITE_ERROR with
+``ust_jctl`` contains the precoder's register block ``ust_ctl_regs``, two ``ust_ctl_fifo``
+instances (the 16-entry queue of descriptor addresses and the 16-entry FIFO of ``{tag, status}``)
+and the job sequencer ``ust_jctl_seq``. The register block is given the engine's QLEVEL and status
+word widths, ID and build words as parameters, taken from ``ust_jev.vh``. The sequencer holds one
+command valid until ``jdma_cmd_ready`` takes it and waits for ``jdma_cmd_done`` before the next.
+The descriptor is checked in the cycle after its read ends, from the registered words, and every
+reason is evaluated at once, so the lowest one applies. The record is assembled from registers that
+are cleared when a job is taken and filled at the done of the load and at ``jout_done``, so a job
+that never computes writes zeros in words 2 to 15 without a case of its own. A record write that
+fails changes only the completion: its status keeps bits 16 to 19 and takes code WRITE_ERROR with
 reason zero.
 
 DMA

@@ -140,8 +140,8 @@ The Jacobi engine is measured the same way in runs of its own: every test of ``t
 on one model, and the testbenches of ``ust_jang``, of the sweep core (``tb_jcore``, without
 ``test_order_every_size``) and of ``ust_jdma`` with ``ust_jctl``. Its figures count the files
 under ``rtl/jev`` and are reported apart from the precoder's, per unit folder and in total,
-against the same 90%. The library modules, RAM wrappers, FIFO and burst generator that it reuses
-are counted with the precoder. Its exclusions and cover points are listed in
+against the same 90%. The library modules, RAM wrappers, FIFO, register block and burst generator
+that it reuses are counted with the precoder. Its exclusions and cover points are listed in
 ``dv/coverage/exclusions_jev.txt`` and ``dv/coverage/cover_points_jev.txt``, and its status points
 read the completion that the engine's testbench logs for every job.
 

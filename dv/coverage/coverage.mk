@@ -157,7 +157,7 @@ cov_report = $(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR)
 	cat $(COV_DIR)/report.txt
 
 # the engine's figures cover its own sources under rtl/jev; the shared library, RAM wrappers,
-# FIFO and burst generator that it reuses are counted with the precoder
+# FIFO, register block and burst generator that it reuses are counted with the precoder
 cov_report_jev = $(PYTHON) dv/coverage/cov_report.py --root $(ROOT) --out $(COV_DIR) --runs "$(COV_JEV_RUNS)" \
 	  --top-runs "$(COV_JEV_TOP_RUNS)" --only rtl/jev/ --unit-depth 2 --name jev --shared-build jev-build \
 	  --job-line ': status (0x[0-9a-fA-F]{8}), ' --exclusions dv/coverage/exclusions_jev.txt \

@@ -106,6 +106,9 @@ module ust_ctl (
   localparam NRX_W = 3;
   localparam NSTR_W = 2;
   localparam WORD_W = 7;
+  localparam [31:0] BUILD_VALUE = UST_M_MAX + (UST_L_MAX << 8) + (UST_K_MAX << 16) +
+      (UST_N_MAX << 24);
+  localparam [31:0] BUILD2_VALUE = UST_LANES + ((UST_AXI_DW / 8) << 8) + ({24'd0, UST_BUILD_ID} << 16);
 
   input clk;
   input rst_n;
@@ -230,7 +233,13 @@ module ust_ctl (
   wire desc_rec_aligned;
   wire desc_thr_set;
 
-  ust_ctl_regs u_regs (
+  ust_ctl_regs #(
+      .Q_LEVEL_W(FIFO_PTR_W + 1),
+      .STW_W(STW_W),
+      .ID_VALUE(UST_ID_VALUE),
+      .BUILD_VALUE(BUILD_VALUE),
+      .BUILD2_VALUE(BUILD2_VALUE)
+  ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),

@@ -35,23 +35,27 @@ module ust_ctl_regs (
 );
   /* verilator lint_off UNUSEDPARAM */
   // shared definitions, of which each module uses a few
-  `include "ust_build.vh"
   `include "ust_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // block constants, the precoder's by default
+  parameter Q_LEVEL_W = 6;
+  parameter STW_W = 22;
+  parameter [31:0] ID_VALUE = UST_ID_VALUE;
+
+  // The build words depend on the block's build header, which only the instance reads, so every
+  // instance must set them.
+  parameter [31:0] BUILD_VALUE = 32'd0;
+  parameter [31:0] BUILD2_VALUE = 32'd0;
 
   localparam AXIL_ADDR_W = 12;
   localparam AXIL_DATA_W = 32;
   localparam AXIL_STRB_W = 4;
   localparam Q_ADDR_W = 26;
-  localparam Q_LEVEL_W = 6;
   localparam TAG_W = 16;
-  localparam STW_W = 22;
   localparam COMP_W = TAG_W + STW_W;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam [31:0] BUILD_VALUE = UST_M_MAX + (UST_L_MAX << 8) + (UST_K_MAX << 16) +
-      (UST_N_MAX << 24);
-  localparam [31:0] BUILD2_VALUE = UST_LANES + ((UST_AXI_DW / 8) << 8) + ({24'd0, UST_BUILD_ID} << 16);
 
   input clk;
   input rst_n;
@@ -240,7 +244,7 @@ module ust_ctl_regs (
     rd_value = {AXIL_DATA_W{1'b0}};
     rd_known = 1'b1;
     case (rd_word)
-      UST_REG_ID: rd_value = UST_ID_VALUE;
+      UST_REG_ID: rd_value = ID_VALUE;
       UST_REG_BUILD: rd_value = BUILD_VALUE;
       UST_REG_BUILD2: rd_value = BUILD2_VALUE;
       UST_REG_CTRL: rd_value[0] = ctrl_enable;

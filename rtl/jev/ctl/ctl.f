@@ -1,4 +1,4 @@
 ../../ctl/ust_ctl_fifo.v
-ust_jctl_regs.v
+../../ctl/ust_ctl_regs.v
 ust_jctl_seq.v
 ust_jctl.v

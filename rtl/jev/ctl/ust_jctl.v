@@ -62,6 +62,9 @@ module ust_jctl (
   localparam TAG_W = 16;
   localparam STW_W = 20;
   localparam COMP_W = TAG_W + STW_W;
+  localparam [31:0] BUILD_VALUE = UST_JEV_M_MAX + (UST_JEV_LANES << 8) + ((UST_JEV_AXI_DW / 8) << 16) +
+      (UST_JEV_QUEUE_DEPTH << 24);
+  localparam [31:0] BUILD2_VALUE = UST_JEV_COMP_DEPTH + ({24'd0, UST_JEV_BUILD_ID} << 8);
 
   input clk;
   input rst_n;
@@ -131,7 +134,13 @@ module ust_jctl (
   wire comp_full;
   wire comp_empty;
 
-  ust_jctl_regs u_regs (
+  ust_ctl_regs #(
+      .Q_LEVEL_W(FIFO_PTR_W + 1),
+      .STW_W(STW_W),
+      .ID_VALUE(UST_JEV_ID_VALUE),
+      .BUILD_VALUE(BUILD_VALUE),
+      .BUILD2_VALUE(BUILD2_VALUE)
+  ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),
