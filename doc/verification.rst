@@ -170,7 +170,12 @@ The Jacobi engine has 30 rows of its own in ``dv/mutants/mutants_jev.tsv``, draw
 ``rtl/jev``, with shares of 6 for ``ust_jang`` and ``ust_jrot``, 5 for ``ust_jctl`` and
 ``ust_jdma`` and 4 for ``ust_jout`` and ``ust_jseq``. The draw takes half of each share, rounded
 up, from control lines where the unit has them, which gives 15 control rows of 30 (``ust_jang``
-has only two control lines that the draw can take).
+has only two control lines that the draw can take). Rows 21 to 23, control rows of the engine's
+own copy of the register file, left the table when that file was removed in favour of the
+precoder's ``ust_ctl_regs``. Their replacements, rows 32 to 34, were drawn by
+``mutants.py --block jev draw --control 3 jctl jdma`` in one ``shuf`` over the control lines of
+``ust_jctl`` and ``ust_jdma``, because ``ust_jctl`` had only two control lines left. All three
+are caught by ``test-jdma``.
 ``ust_jmem`` has no share, because each of its lines that holds an operator of the list is a wire
 declaration, which the draw leaves out. Shared modules that a unit's file list names from the
 precoder's folders are left out of its lines. Each row names the test that reaches its unit:
@@ -253,6 +258,45 @@ coverage of a command, progress under a fair memory) are proved by induction. Th
 ``ust_dma`` is proved only to depths 21, 18 and 18 (reads, writes and both streams at once), and
 the slot ownership of ``ust_mac`` to depth 34. ``dv/formal/README.rst`` lists every property with
 its constraints, its planted faults and what the proofs leave out.
+
+Shared register block
+---------------------
+
+The engine's register port is the precoder's ``ust_ctl_regs``, which takes the QLEVEL and status
+word widths, the ID value and the two build words as parameters. ``ust_ctl`` sets them from the
+build header and ``ust_regs.vh``, and ``ust_jctl`` from ``ust_jev.vh``. When the engine's copy of
+the file was removed, the new RTL (commit 88f6214) was proved equivalent to the revision before it
+(0770b29) with Yosys. Each design was flattened on both sides with its memories mapped to flops and
+its asynchronous resets made synchronous (``async2sync``). ``equiv_make`` then paired every port,
+register and net of the same name, ``equiv_simple`` and ``equiv_induct`` proved each pair, and
+``equiv_status -assert`` failed the job on any pair left unproven. Every named register has a
+partner of the same name on the other side, so the outputs are proved equal in every cycle from any
+state in which the paired registers agree, the reset state among them. The jobs ran from
+``build/equiv-regs`` and are not kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - pairs
+     - result
+   * - ``ust_ctl``, large build
+     - 14,323
+     - proved, 107 s
+   * - ``ust_ctl``, small build
+     - 10,426
+     - proved, 45 s
+   * - ``ust_jctl``
+     - 5,291
+     - proved, 9 s
+
+The same jobs were run against copies made to fail, and each ended with pairs unproven:
+``ust_ctl`` without its ``BUILD2`` word at the instance, ``ust_ctl`` with the completion bit of
+``STATUS`` inverted (precoder mutant row 15), ``ust_jctl`` with the precoder's ID value, and
+``ust_jctl`` with the status width left at the precoder's default. A copy of ``ust_jctl`` that
+leaves the QLEVEL width at the precoder's default was proved equivalent, because the five-bit
+level is then read zero-extended into the same six bits. Verilator's lint rejects that copy for
+the width of its ``q_level`` connection.
 
 Planted checker faults
 ----------------------
