@@ -72,6 +72,12 @@ Testbenches
      - arithmetic library
      - large
 
+The top-level benches of the precoder (``dv/top/ust_bench.py``) and of the engine
+(``dv/jev/jev_bench.py``) take the register offsets, reset, register reads and writes, memory
+stalls and the AXI memory model that logs writes and answers SLVERR on chosen ranges from one
+module, ``dv/model/port_bench.py``. The engine's memory model adds its check of bytes whose
+strobe is off.
+
 Reference model and checker
 ---------------------------
 

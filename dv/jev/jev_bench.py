@@ -1,5 +1,3 @@
-import itertools
-import random
 import struct
 from dataclasses import dataclass, field
 
@@ -8,51 +6,21 @@ import numpy as np
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
-from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiResp
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
 
 import bf
 import jev_check as jk
 import jev_model as jm
+import port_bench
+from port_bench import (CLOCK_NS, MEM_BYTES, REG_COMP_POP, REG_COMP_STATUS, REG_IRQ_STATUS, REG_PUSH,
+                        REG_STATUS, RESET_LOW, RegisterPort, bit, value_of)
 
-CLOCK_NS = 2.5
-MEM_BYTES = 1 << 22
 SLOT_BYTES = 0x10000
 SLOTS = MEM_BYTES // SLOT_BYTES
 R_OFFSET = 0x400
 VEC_OFFSET = 0x5000
 VAL_OFFSET = 0xA000
 REC_OFFSET = 0xA400
-
-REG_ID = 0x000
-REG_BUILD = 0x004
-REG_BUILD2 = 0x008
-REG_CTRL = 0x010
-REG_STATUS = 0x014
-REG_PUSH = 0x018
-REG_QLEVEL = 0x01C
-REG_COMP_STATUS = 0x020
-REG_COMP_POP = 0x024
-REG_IRQ_EN = 0x028
-REG_IRQ_STATUS = 0x02C
-REG_ERROR = 0x030
-
-RESET_LOW = (
-    "s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
-    "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq",
-)
-
-
-def bit(signal):
-    text = str(signal.value)
-    return int(text) if text in ("0", "1") else None
-
-
-def value_of(signal):
-    try:
-        return int(signal.value)
-    except ValueError:
-        return None
-
 
 # a job as software writes it
 
@@ -103,37 +71,13 @@ class Job:
                 f"tau {bf.wide_value(d.tau):.3g}, f {bf.wide_value(d.frac):.3g}")
 
 
-# memory model: logs every strobed byte, answers SLVERR on chosen ranges and checks that bytes
-# whose strobe is off are driven as zero
+# memory model that also checks that bytes whose strobe is off are driven as zero
 
-class LoggedRam(AxiRam):
+class LoggedRam(port_bench.LoggedRam):
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
-        self.written = set()
-        self.error_ranges = []
         self.violations = []
-        write_original = self.write_if._write
-        read_original = self.read_if._read
-
-        def failing(address, length):
-            return any(lo < address + length and address < hi for lo, hi in self.error_ranges)
-
-        async def write(address, data):
-            address %= self.size
-            self.written.update(range(address, address + len(data)))
-            if failing(address, len(data)):
-                raise ValueError(f"write error at {address:#x}")
-            await write_original(address, data)
-
-        async def read(address, length):
-            if failing(address % self.size, length):
-                raise ValueError(f"read error at {address:#x}")
-            return await read_original(address, length)
-
-        self.write_if._write = write
-        self.read_if._read = read
-
         channel = self.write_if.w_channel
         original_recv = channel.recv
 
@@ -171,7 +115,7 @@ class PortLog:
             getattr(self, name).clear()
 
 
-class Bench:
+class Bench(RegisterPort):
 
     def __init__(self, dut):
         self.dut = dut
@@ -272,21 +216,6 @@ class Bench:
                 if high:
                     self.violations.append(f"cycle {self.cycle} in reset: {high} not low")
 
-    def backpressure(self, seed, busy=0.4, registers=False):
-        """Random stalls on every channel of the memory port (and of the register port), or none
-        when seed is None."""
-        channels = [self.ram.write_if.aw_channel, self.ram.write_if.w_channel, self.ram.write_if.b_channel,
-                    self.ram.read_if.ar_channel, self.ram.read_if.r_channel]
-        if registers:
-            channels += [self.axil.write_if.b_channel, self.axil.read_if.r_channel]
-        for idx, channel in enumerate(channels):
-            if seed is None:
-                channel.clear_pause_generator()
-            else:
-                rng = random.Random(seed * 16 + idx)
-                pattern = [rng.random() < busy for _ in range(997 + 10 * idx)]
-                channel.set_pause_generator(itertools.cycle(pattern))
-
     def problems(self):
         return self.violations + self.ram.violations
 
@@ -294,44 +223,7 @@ class Bench:
         problems = self.problems()
         assert not problems, "port rule violations:\n" + "\n".join(problems[:20])
 
-    # reset and registers
-
-    async def reset(self, cycles=10):
-        self.dut.rst_n.value = 0
-        await ClockCycles(self.dut.clk, cycles)
-        await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
-        await ClockCycles(self.dut.clk, 4)
-
-    async def read(self, addr):
-        resp = await self.axil.read(addr, 4)
-        return int.from_bytes(resp.data, "little"), resp.resp
-
-    async def read_ok(self, addr):
-        value, resp = await self.read(addr)
-        assert resp == AxiResp.OKAY, f"read {addr:#05x} answered {resp}"
-        return value
-
-    async def write(self, addr, value):
-        resp = await self.axil.write(addr, (value & 0xFFFFFFFF).to_bytes(4, "little"))
-        return resp.resp
-
-    async def write_ok(self, addr, value):
-        resp = await self.write(addr, value)
-        assert resp == AxiResp.OKAY, f"write {addr:#05x} answered {resp}"
-
-    async def write_strobed(self, addr, value, strobe):
-        port = self.axil.write_if
-        aw = port.aw_channel._transaction_obj()
-        aw.awaddr = addr
-        aw.awprot = 0
-        w = port.w_channel._transaction_obj()
-        w.wdata = value
-        w.wstrb = strobe
-        await port.aw_channel.send(aw)
-        await port.w_channel.send(w)
-        b = await port.b_channel.recv()
-        return AxiResp(int(b.bresp))
+    # register accesses
 
     # a write with its W beat sent a number of cycles after its AW, or before it when negative
     async def write_skewed(self, addr, value, skew):
@@ -360,10 +252,6 @@ class Bench:
         await port.ar_channel.send(ar)
         r = await port.r_channel.recv()
         return int(r.rdata), AxiResp(int(r.rresp))
-
-    async def start(self):
-        await self.write_ok(REG_IRQ_EN, 1)
-        await self.write_ok(REG_CTRL, 1)
 
     # jobs
 

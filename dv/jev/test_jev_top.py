@@ -7,9 +7,9 @@ from cocotbext.axi import AxiResp
 import bf
 import jev_cases as jc
 import jev_model as jm
-from jev_bench import (REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID,
-                       REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, Bench, Job,
-                       bit, report)
+from jev_bench import Bench, Job, report
+from port_bench import (REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID,
+                        REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, bit)
 
 RESET_VALUES = {
     REG_ID: jm.ID_VALUE, REG_BUILD: jm.BUILD_VALUE, REG_BUILD2: jm.BUILD2_VALUE, REG_CTRL: 0,

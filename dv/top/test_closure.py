@@ -8,7 +8,8 @@ from cocotbext.axi import AxiResp
 import bf
 import ust_job as uj
 import ust_model as um
-from ust_bench import Bench, REG_CTRL, REG_ERROR, REG_PUSH, REG_QLEVEL, bit
+from port_bench import REG_CTRL, REG_ERROR, REG_PUSH, REG_QLEVEL, bit
+from ust_bench import Bench
 from ust_check import check_job, compare_line, describe
 
 WIDE_ULP = 2.0**-23

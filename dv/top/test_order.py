@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 import bf
 import ust_job as uj
 import ust_model as um
-from ust_bench import Bench, bit
+from port_bench import bit
+from ust_bench import Bench
 from ust_check import WSR_TOL, check_job, compare_line, describe
 
 DESC_BYTES = 4 * um.DESC_WORDS

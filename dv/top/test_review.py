@@ -10,10 +10,11 @@ from cocotbext.axi import AxiResp
 import bf
 import ust_job as uj
 import ust_model as um
-from ust_bench import (
-    Bench, ID_VALUE, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN,
-    REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, bit, value_of,
+from port_bench import (
+    REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN, REG_IRQ_STATUS,
+    REG_PUSH, REG_QLEVEL, REG_STATUS, bit, value_of,
 )
+from ust_bench import Bench, ID_VALUE
 
 LATENCY_TARGET = 32_000
 UTIL_TARGET = 0.75

@@ -9,9 +9,8 @@ from cocotbext.axi import AxiResp
 import ust_bench
 import ust_job as uj
 import ust_model as um
-from ust_bench import (
-    Bench, LoggedRam, REG_COMP_POP, REG_ERROR, REG_QLEVEL, REG_STATUS, bit,
-)
+from port_bench import LoggedRam, REG_COMP_POP, REG_ERROR, REG_QLEVEL, REG_STATUS, bit
+from ust_bench import Bench
 
 # fetch states of the sequencer, read to time the stimulus
 FETCH_LOAD = 4

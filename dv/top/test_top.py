@@ -6,10 +6,11 @@ from cocotbext.axi import AxiResp
 import bf
 import ust_job as uj
 import ust_model as um
-from ust_bench import (
-    Bench, ID_VALUE, JOB_WATCHDOG, SPARE_BASE, REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS,
-    REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, bit,
+from port_bench import (
+    REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID, REG_IRQ_EN,
+    REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, bit,
 )
+from ust_bench import Bench, ID_VALUE, JOB_WATCHDOG, SPARE_BASE
 
 RESET_VALUES = {
     REG_CTRL: 0,
