@@ -4,16 +4,15 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
-from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
+from cocotbext.axi import AxiResp
 
 import bf
 import jev_check as jk
 import jev_model as jm
 import port_bench
-from port_bench import (CLOCK_NS, MEM_BYTES, REG_COMP_POP, REG_COMP_STATUS, REG_IRQ_STATUS, REG_PUSH,
-                        REG_STATUS, RESET_LOW, RegisterPort, bit, value_of)
+from port_bench import (MEM_BYTES, REG_COMP_POP, REG_COMP_STATUS, REG_IRQ_STATUS, REG_PUSH, REG_STATUS,
+                        RESET_LOW, RegisterPort, bit, value_of)
 
 SLOT_BYTES = 0x10000
 SLOTS = MEM_BYTES // SLOT_BYTES
@@ -131,14 +130,7 @@ class Bench(RegisterPort):
     @classmethod
     async def create(cls, dut):
         bench = cls(dut)
-        dut.rst_n.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
-        await ClockCycles(dut.clk, 2)
-        # the register master has no reset of its own, so that a request can be valid from the
-        # first cycle after rst_n rises
-        bench.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
-        bench.ram = LoggedRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                              reset_active_level=False, size=MEM_BYTES)
+        await bench.connect(LoggedRam)
         cocotb.start_soon(bench._monitor())
         cocotb.start_soon(bench._watch_reset())
         await bench.reset()

@@ -1,8 +1,9 @@
 import itertools
 import random
 
+from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiRam, AxiResp
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiResp
 
 CLOCK_NS = 2.5
 MEM_BYTES = 1 << 22
@@ -70,8 +71,20 @@ class LoggedRam(AxiRam):
         self.read_if._read = read
 
 
-# reset, register access and memory stalls of a bench that has dut, axil and ram
+# clock, ports, reset, register access and memory stalls of a bench that has dut, axil and ram
 class RegisterPort:
+
+    # starts the clock in reset and attaches the register master and a memory of ram_class
+    async def connect(self, ram_class):
+        dut = self.dut
+        dut.rst_n.value = 0
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        await ClockCycles(dut.clk, 2)
+        # the register master has no reset of its own, so that a request can be valid from the
+        # first cycle after rst_n rises
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
+        self.ram = ram_class(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                             reset_active_level=False, size=MEM_BYTES)
 
     # random stalls on every channel of the memory port (and of the register port), or none when
     # seed is None

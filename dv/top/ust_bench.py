@@ -1,10 +1,9 @@
 import struct
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge
 from cocotb.utils import get_sim_time
-from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiResp
+from cocotbext.axi import AxiResp
 
 import ust_job as uj
 import ust_model as um
@@ -17,6 +16,7 @@ SPARE_BASE = SLOTS * uj.SLOT_BYTES
 JOB_WATCHDOG = 100_000
 
 ID_VALUE = 0x55535457
+
 
 class Bench(RegisterPort):
     def __init__(self, dut):
@@ -33,14 +33,7 @@ class Bench(RegisterPort):
     @classmethod
     async def create(cls, dut):
         bench = cls(dut)
-        dut.rst_n.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
-        await ClockCycles(dut.clk, 2)
-        # the register master has no reset of its own, so that a request can be
-        # valid from the first cycle after rst_n rises
-        bench.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
-        bench.ram = LoggedRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                              reset_active_level=False, size=MEM_BYTES)
+        await bench.connect(LoggedRam)
         bench._watch_bursts()
         cocotb.start_soon(bench._watch_reset())
         await bench.reset()
