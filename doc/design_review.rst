@@ -504,7 +504,7 @@ tests by their make target and test.
        23,200 cycles against 24,000, and every register added to the chain costs about 250.
      - medium
      - Each Gram sum is one fused dot product per lane group, and ``ust_jang`` forms c and s in
-       34 cycles. The chain and its figures are in the microarchitecture.
+       37 cycles. The chain and its figures are in the microarchitecture.
      - ``perf-jev-32`` (``test_jev_perf.test_latency`` at M = 32 with its per-phase breakdown);
        ``perf-jev`` (M = 32 and 64); ``test-jrot`` ``test_step_period``
    * - JR-4

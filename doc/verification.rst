@@ -1100,7 +1100,7 @@ Measured on the present design:
      - measured
    * - latency
      - fixed
-     - 34 cycles
+     - 37 cycles
    * - largest \|c^2 + \|s\|^2 - 1\|
      - 2^-22 (4 x 2^-24)
      - 1.39 x 2^-24 (random), 1.37 x 2^-24 (special)

@@ -20,7 +20,7 @@ CREDITS = 4
 TAU_DEFAULT = 2.0**-16
 SIG_LAT = 12
 # ust_jang answers every request after this many cycles
-JANG_LAT = 34
+JANG_LAT = 37
 
 
 def pack_slice(re, im, elements):

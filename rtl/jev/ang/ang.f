@@ -1,4 +1,5 @@
 ust_jang_mant_mul.v
+ust_jang_mul.v
 ust_jang_rsqrt.v
 ust_jang_sumsq.v
 ust_jang_onep.v

@@ -30,16 +30,16 @@ module ust_jang (
 
   // cycles from a request to its result, and the points along the chain where each
   // part of it is taken
-  localparam LAT = 34;
+  localparam LAT = 37;
   localparam AT_D = 4;
-  localparam AT_E = 8;
+  localparam AT_E = 9;
   localparam AT_GATE = 9;
   localparam AT_RATIO_IN = 8;
   localparam AT_RATIO = 23;
-  localparam AT_R1 = 15;
-  localparam AT_Y = 18;
-  localparam AT_R2 = 25;
-  localparam AT_CS = 28;
+  localparam AT_R1 = 16;
+  localparam AT_Y = 20;
+  localparam AT_R2 = 27;
+  localparam AT_CS = 31;
   localparam SIGN_BIT = UST_WIDE_W - 1;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
@@ -204,9 +204,11 @@ module ust_jang (
   end
 
   // r1 = 1 / sqrt(e)
-  wire [UST_WIDE_W-1:0] ang_r1;
+  wire [3*UST_WIDE_W-1:0] ang_r1;
 
-  ust_jang_rsqrt u_r1 (
+  ust_jang_rsqrt #(
+      .COPIES(3)
+  ) u_r1 (
       .clk(clk),
       .a  (ang_e),
       .y  (ang_r1)
@@ -245,28 +247,30 @@ module ust_jang (
   ust_jang_onep u_y (
       .clk(clk),
       .a  (ang_d_norm_pipe[AT_R1-AT_E-1]),
-      .b  (ang_r1),
+      .b  (ang_r1[UST_WIDE_W-1:0]),
       .y  (ang_y)
   );
 
-  ust_fp_mul u_g_real (
+  ust_jang_mul u_g_real (
       .clk(clk),
       .a  (ang_gamma2_pipe[AT_R1-AT_E-1][UST_WIDE_W-1:0]),
-      .b  (ang_r1),
+      .b  (ang_r1[2*UST_WIDE_W-1:UST_WIDE_W]),
       .y  (ang_g_real)
   );
 
-  ust_fp_mul u_g_imag (
+  ust_jang_mul u_g_imag (
       .clk(clk),
       .a  (ang_gamma2_pipe[AT_R1-AT_E-1][UST_CWIDE_W-1:UST_WIDE_W]),
-      .b  (ang_r1),
+      .b  (ang_r1[3*UST_WIDE_W-1:2*UST_WIDE_W]),
       .y  (ang_g_imag)
   );
 
   // r2 = 1 / sqrt(2 y), then c = y r2 and s = g r2
-  wire [UST_WIDE_W-1:0] ang_r2;
+  wire [3*UST_WIDE_W-1:0] ang_r2;
 
-  ust_jang_rsqrt u_r2 (
+  ust_jang_rsqrt #(
+      .COPIES(3)
+  ) u_r2 (
       .clk(clk),
       .a  (doubled(ang_y)),
       .y  (ang_r2)
@@ -288,24 +292,24 @@ module ust_jang (
   wire [UST_WIDE_W-1:0] ang_s_real;
   wire [UST_WIDE_W-1:0] ang_s_imag;
 
-  ust_fp_mul u_c (
+  ust_jang_mul u_c (
       .clk(clk),
       .a  (ang_y_pipe[AT_R2-AT_Y-1]),
-      .b  (ang_r2),
+      .b  (ang_r2[UST_WIDE_W-1:0]),
       .y  (ang_c)
   );
 
-  ust_fp_mul u_s_real (
+  ust_jang_mul u_s_real (
       .clk(clk),
       .a  (ang_g_pipe[AT_R2-AT_Y-1][UST_WIDE_W-1:0]),
-      .b  (ang_r2),
+      .b  (ang_r2[2*UST_WIDE_W-1:UST_WIDE_W]),
       .y  (ang_s_real)
   );
 
-  ust_fp_mul u_s_imag (
+  ust_jang_mul u_s_imag (
       .clk(clk),
       .a  (ang_g_pipe[AT_R2-AT_Y-1][UST_CWIDE_W-1:UST_WIDE_W]),
-      .b  (ang_r2),
+      .b  (ang_r2[3*UST_WIDE_W-1:2*UST_WIDE_W]),
       .y  (ang_s_imag)
   );
 

@@ -45,10 +45,13 @@ module ust_jang_onep (
   wire signed [CALC_W-1:0] op_shift = SHIFT_BASE - op_exp_sum;
   wire op_big = (op_shift < 0);
 
-  // stage 1: partial products
+  // stages 1 and 2: partial products, which take two cycles because b comes straight from the
+  // register of a reciprocal square root that drives two more multipliers
   wire [PROD_W-1:0] op_prod;
 
-  ust_jang_mant_mul u_mul (
+  ust_jang_mant_mul #(
+      .SPLIT(1)
+  ) u_mul (
       .clk(clk),
       .a({1'b1, a[EXP_LSB-1:0]}),
       .b({1'b1, b[EXP_LSB-1:0]}),
@@ -67,7 +70,6 @@ module ust_jang_onep (
     op_big_s1 <= op_big;
   end
 
-  // stage 2: product
   reg [SHIFT_W-1:0] op_shift_s2;
   reg op_zero_s2;
   reg op_big_s2;
@@ -78,13 +80,24 @@ module ust_jang_onep (
     op_big_s2   <= op_big_s1;
   end
 
-  // stage 3: 1 + x and round; x stays below 2 for every rotation, so a larger product is
+  // stage 3: product
+  reg [SHIFT_W-1:0] op_shift_s3;
+  reg op_zero_s3;
+  reg op_big_s3;
+
+  always @(posedge clk) begin
+    op_shift_s3 <= op_shift_s2;
+    op_zero_s3  <= op_zero_s2;
+    op_big_s3   <= op_big_s2;
+  end
+
+  // stage 4: 1 + x and round; x stays below 2 for every rotation, so a larger product is
   // clamped only to keep the result defined
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] op_shifted = op_prod >> op_shift_s2;
+  wire [PROD_W-1:0] op_shifted = op_prod >> op_shift_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FIX_W-1:0] op_x = op_zero_s2 ? {FIX_W{1'b0}} :
-      (op_big_s2 || op_shifted[PROD_W-1:FIX_W-1] != 0) ? {1'b0, {(FIX_W - 1) {1'b1}}} :
+  wire [FIX_W-1:0] op_x = op_zero_s3 ? {FIX_W{1'b0}} :
+      (op_big_s3 || op_shifted[PROD_W-1:FIX_W-1] != 0) ? {1'b0, {(FIX_W - 1) {1'b1}}} :
       op_shifted[FIX_W-1:0];
   wire [FIX_W-1:0] op_sum = op_x + {2'b01, {FIX_FRAC_W{1'b0}}};
   wire op_two = op_sum[FIX_W-1];
@@ -97,12 +110,12 @@ module ust_jang_onep (
   wire [UST_EXP_W-1:0] op_exp_rnd = EXP_ONE + {{(UST_EXP_W - 1) {1'b0}}, op_two} +
       {{(UST_EXP_W - 1) {1'b0}}, op_mant_rnd[MANT_W]};
 
-  reg [UST_WIDE_W-1:0] op_y_s3;
+  reg [UST_WIDE_W-1:0] op_y_s4;
 
   always @(posedge clk) begin
-    op_y_s3 <= {1'b0, op_exp_rnd, op_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+    op_y_s4 <= {1'b0, op_exp_rnd, op_mant_rnd[UST_WIDE_FRAC_W-1:0]};
   end
 
-  assign y = op_y_s3;
+  assign y = op_y_s4;
 
 endmodule

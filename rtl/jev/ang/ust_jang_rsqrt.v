@@ -8,6 +8,11 @@ module ust_jang_rsqrt (
   `include "ust_fmt.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Each copy of the result has a register of its own, for a result that drives several
+  // multipliers. keep stops synthesis from merging the copies and sharing the multipliers'
+  // operand logic behind one register.
+  parameter COPIES = 1;
+
   localparam SIGN_BIT = UST_WIDE_W - 1;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
@@ -25,7 +30,7 @@ module ust_jang_rsqrt (
 
   input clk;
   input [UST_WIDE_W-1:0] a;
-  output [UST_WIDE_W-1:0] y;
+  output [COPIES*UST_WIDE_W-1:0] y;
 
   integer stage;
 
@@ -114,18 +119,21 @@ module ust_jang_rsqrt (
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [UST_WIDE_W-1:0] rs_y_s7;
+  wire [UST_WIDE_W-1:0] rs_y = rs_nonpos_pipe[EVAL_LAT-1] ? UST_WIDE_SAT :
+      rs_sat_pipe[EVAL_LAT-1] ? UST_WIDE_ZERO :
+      {1'b0, rs_exp_rnd[UST_EXP_W-1:0], rs_mant_rnd[UST_WIDE_FRAC_W-1:0]};
 
-  always @(posedge clk) begin
-    if (rs_nonpos_pipe[EVAL_LAT-1]) begin
-      rs_y_s7 <= UST_WIDE_SAT;
-    end else if (rs_sat_pipe[EVAL_LAT-1]) begin
-      rs_y_s7 <= UST_WIDE_ZERO;
-    end else begin
-      rs_y_s7 <= {1'b0, rs_exp_rnd[UST_EXP_W-1:0], rs_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg [UST_WIDE_W-1:0] rs_y_s7;
+
+      always @(posedge clk) begin
+        rs_y_s7 <= rs_y;
+      end
+
+      assign y[copy*UST_WIDE_W+:UST_WIDE_W] = rs_y_s7;
     end
-  end
-
-  assign y = rs_y_s7;
+  endgenerate
 
 endmodule

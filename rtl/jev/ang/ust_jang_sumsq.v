@@ -92,41 +92,68 @@ module ust_jang_sumsq (
     end
   endfunction
 
-  // stages 1 and 2: squares, shifted into the fixed-point sum with 2^-28 at the lsb
-  // the sum lies below 36, so the top bits of every term are zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] ss_d_term;
-  wire [PROD_W-1:0] ss_gr_term;
-  wire [PROD_W-1:0] ss_gi_term;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // stages 1 and 2: squares
+  wire [PROD_W-1:0] ss_d_square;
+  wire [PROD_W-1:0] ss_gr_square;
+  wire [PROD_W-1:0] ss_gi_square;
 
   ust_jang_mant_mul u_d_sq (
       .clk  (clk),
       .a    (ss_d_mant),
       .b    (ss_d_mant),
-      .shift(square_shift(ss_d_exp == XEXP_ZERO, ss_d_rel, 6'd18)),
-      .p    (ss_d_term)
+      .shift(6'd0),
+      .p    (ss_d_square)
   );
 
   ust_jang_mant_mul u_gr_sq (
       .clk  (clk),
       .a    (ss_gr_mant),
       .b    (ss_gr_mant),
-      .shift(square_shift(ss_gr_exp == XEXP_ZERO, ss_gr_rel, 6'd16)),
-      .p    (ss_gr_term)
+      .shift(6'd0),
+      .p    (ss_gr_square)
   );
 
   ust_jang_mant_mul u_gi_sq (
       .clk  (clk),
       .a    (ss_gi_mant),
       .b    (ss_gi_mant),
-      .shift(square_shift(ss_gi_exp == XEXP_ZERO, ss_gi_rel, 6'd16)),
-      .p    (ss_gi_term)
+      .shift(6'd0),
+      .p    (ss_gi_square)
   );
 
+  reg [SHIFT_W-1:0] ss_shift_pipe[0:1][0:2];
+
+  always @(posedge clk) begin
+    ss_shift_pipe[0][0] <= square_shift(ss_d_exp == XEXP_ZERO, ss_d_rel, 6'd18);
+    ss_shift_pipe[0][1] <= square_shift(ss_gr_exp == XEXP_ZERO, ss_gr_rel, 6'd16);
+    ss_shift_pipe[0][2] <= square_shift(ss_gi_exp == XEXP_ZERO, ss_gi_rel, 6'd16);
+    for (stage = 0; stage < 3; stage = stage + 1) begin
+      ss_shift_pipe[1][stage] <= ss_shift_pipe[0][stage];
+    end
+  end
+
+  // Stage 3: each square shifted into the fixed-point sum with 2^-28 at the lsb. The shift has
+  // a stage of its own, because behind the 48-bit add of the product it misses the clock.
+  // The sum lies below 36, so the top bits of every term are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PROD_W-1:0] ss_d_term = ss_d_square >> ss_shift_pipe[1][0];
+  wire [PROD_W-1:0] ss_gr_term = ss_gr_square >> ss_shift_pipe[1][1];
+  wire [PROD_W-1:0] ss_gi_term = ss_gi_square >> ss_shift_pipe[1][2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [ SUM_W-1:0] ss_d_term_s3;
+  reg  [ SUM_W-1:0] ss_gr_term_s3;
+  reg  [ SUM_W-1:0] ss_gi_term_s3;
+
+  always @(posedge clk) begin
+    ss_d_term_s3  <= ss_d_term[SUM_W-1:0];
+    ss_gr_term_s3 <= ss_gr_term[SUM_W-1:0];
+    ss_gi_term_s3 <= ss_gi_term[SUM_W-1:0];
+  end
+
   // scaled operands
-  reg [UST_WIDE_W-1:0] ss_d_norm_pipe[0:3];
-  reg [UST_CWIDE_W-1:0] ss_gamma_norm_pipe[0:3];
+  reg [UST_WIDE_W-1:0] ss_d_norm_pipe[0:4];
+  reg [UST_CWIDE_W-1:0] ss_gamma_norm_pipe[0:4];
 
   always @(posedge clk) begin
     ss_d_norm_pipe[0] <= scaled(d[XSIGN_BIT], ss_d_exp, d[EXP_LSB-1:0], ss_d_rel);
@@ -134,24 +161,24 @@ module ust_jang_sumsq (
       scaled(ss_gi[SIGN_BIT], ss_gi_exp, ss_gi[EXP_LSB-1:0], ss_gi_rel),
       scaled(ss_gr[SIGN_BIT], ss_gr_exp, ss_gr[EXP_LSB-1:0], ss_gr_rel)
     };
-    for (stage = 1; stage < 4; stage = stage + 1) begin
+    for (stage = 1; stage < 5; stage = stage + 1) begin
       ss_d_norm_pipe[stage] <= ss_d_norm_pipe[stage-1];
       ss_gamma_norm_pipe[stage] <= ss_gamma_norm_pipe[stage-1];
     end
   end
 
-  // stage 3: d^2 + 4 |gamma|^2, truncated below 2^-28
-  reg [SUM_W-1:0] ss_sum_s3;
+  // stage 4: d^2 + 4 |gamma|^2, truncated below 2^-28
+  reg [SUM_W-1:0] ss_sum_s4;
 
   always @(posedge clk) begin
-    ss_sum_s3 <= ss_d_term[SUM_W-1:0] + ss_gr_term[SUM_W-1:0] + ss_gi_term[SUM_W-1:0];
+    ss_sum_s4 <= ss_d_term_s3 + ss_gr_term_s3 + ss_gi_term_s3;
   end
 
-  // stage 4: normalize and round; the sum lies in [1, 36) unless every operand is zero
+  // stage 5: normalize and round; the sum lies in [1, 36) unless every operand is zero
   reg [POS_W-1:0] ss_top;
 
   always @(*) begin
-    casez (ss_sum_s3[SUM_W-1:FIX_FRAC_W])
+    casez (ss_sum_s4[SUM_W-1:FIX_FRAC_W])
       6'b1?????: ss_top = 3'd5;
       6'b01????: ss_top = 3'd4;
       6'b001???: ss_top = 3'd3;
@@ -161,7 +188,7 @@ module ust_jang_sumsq (
     endcase
   end
 
-  wire [SUM_W-1:0] ss_aligned = ss_sum_s3 << (3'd5 - ss_top);
+  wire [SUM_W-1:0] ss_aligned = ss_sum_s4 << (3'd5 - ss_top);
   wire [MANT_W-1:0] ss_mant = ss_aligned[SUM_W-1:SUM_W-MANT_W];
   wire ss_guard = ss_aligned[SUM_W-MANT_W-1];
   wire ss_sticky = |ss_aligned[SUM_W-MANT_W-2:0];
@@ -169,20 +196,20 @@ module ust_jang_sumsq (
   wire [MANT_W:0] ss_mant_rnd = {1'b0, ss_mant} + {{MANT_W{1'b0}}, ss_round_up};
   wire [UST_EXP_W-1:0] ss_exp_rnd = EXP_TOP + {{(UST_EXP_W - POS_W) {1'b0}}, ss_top} +
       {{(UST_EXP_W - 1) {1'b0}}, ss_mant_rnd[MANT_W]};
-  wire ss_zero = ~|ss_sum_s3[SUM_W-1:FIX_FRAC_W];
+  wire ss_zero = ~|ss_sum_s4[SUM_W-1:FIX_FRAC_W];
 
-  reg [UST_WIDE_W-1:0] ss_e_s4;
+  reg [UST_WIDE_W-1:0] ss_e_s5;
 
   always @(posedge clk) begin
     if (ss_zero) begin
-      ss_e_s4 <= UST_WIDE_ZERO;
+      ss_e_s5 <= UST_WIDE_ZERO;
     end else begin
-      ss_e_s4 <= {1'b0, ss_exp_rnd, ss_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+      ss_e_s5 <= {1'b0, ss_exp_rnd, ss_mant_rnd[UST_WIDE_FRAC_W-1:0]};
     end
   end
 
-  assign e = ss_e_s4;
-  assign d_norm = ss_d_norm_pipe[3];
-  assign gamma_norm = ss_gamma_norm_pipe[3];
+  assign e = ss_e_s5;
+  assign d_norm = ss_d_norm_pipe[4];
+  assign gamma_norm = ss_gamma_norm_pipe[4];
 
 endmodule
