@@ -453,8 +453,11 @@ module ust_jrot (
   reg g_half;
   reg g_slice;
   reg g_last;
+  // the largest-part search reads the magnitudes only
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [HALF_W-1:0] g_x;
   reg [HALF_W-1:0] g_y;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg g_norm;
 
   always @(posedge clk or negedge rst_n) begin
@@ -504,10 +507,12 @@ module ust_jrot (
       .gram_busy(gram_busy)
   );
 
-  // largest part of each column of the norm pass: a tree of compares over two stages, then a
-  // running maximum over the halves of the column
+  // Largest part of each column of the norm pass: a tree of compares, one level a stage,
+  // then a running maximum over the halves of the column. A compare and its select take about
+  // half the clock at the slow corner, so a stage holds one level only. The tree registers load
+  // in every cycle and are read only under their valid bits, so that no enable fans out to them.
   localparam PARTS = 2 * LANES;
-  localparam PARTS_MID = PARTS / 8;
+  localparam TREE_LAT = 4;
 
   function [PART_MAG_W-1:0] max_two;
     input [PART_MAG_W-1:0] a;
@@ -517,42 +522,20 @@ module ust_jrot (
     end
   endfunction
 
-  function [PART_MAG_W-1:0] max_eight;
-    input [8*PART_MAG_W-1:0] parts;
-    reg [PART_MAG_W-1:0] level1[0:3];
-    integer k;
-    begin
-      for (k = 0; k < 4; k = k + 1) begin
-        level1[k] =
-            max_two(parts[2*k*PART_MAG_W+:PART_MAG_W], parts[(2*k+1)*PART_MAG_W+:PART_MAG_W]);
-      end
-      max_eight = max_two(max_two(level1[0], level1[1]), max_two(level1[2], level1[3]));
-    end
-  endfunction
-
-  function [PARTS_MID*PART_MAG_W-1:0] max_mid;
-    input [HALF_W-1:0] data;
-    reg [8*PART_MAG_W-1:0] group;
-    integer k;
-    integer j;
-    begin
-      for (k = 0; k < PARTS_MID; k = k + 1) begin
-        for (j = 0; j < 8; j = j + 1) begin
-          group[j*PART_MAG_W+:PART_MAG_W] = data[(8*k+j)*UST_WIDE_W+:PART_MAG_W];
-        end
-        max_mid[k*PART_MAG_W+:PART_MAG_W] = max_eight(group);
-      end
-    end
-  endfunction
-
   reg mid_valid;
   reg mid_first;
   reg mid_last;
-  reg [PARTS_MID*PART_MAG_W-1:0] mid_x;
-  reg [PARTS_MID*PART_MAG_W-1:0] mid_y;
-  reg mx_valid;
-  reg mx_first;
-  reg mx_last;
+  reg [PARTS/2*PART_MAG_W-1:0] mid_x;
+  reg [PARTS/2*PART_MAG_W-1:0] mid_y;
+  reg [PARTS/4*PART_MAG_W-1:0] tree8_x;
+  reg [PARTS/4*PART_MAG_W-1:0] tree8_y;
+  reg [PARTS/8*PART_MAG_W-1:0] tree4_x;
+  reg [PARTS/8*PART_MAG_W-1:0] tree4_y;
+  reg [PARTS/16*PART_MAG_W-1:0] tree2_x;
+  reg [PARTS/16*PART_MAG_W-1:0] tree2_y;
+  reg [TREE_LAT-1:0] tree_valid_pipe;
+  reg [TREE_LAT-1:0] tree_first_pipe;
+  reg [TREE_LAT-1:0] tree_last_pipe;
   reg [PART_MAG_W-1:0] mx_half_x;
   reg [PART_MAG_W-1:0] mx_half_y;
   reg [PART_MAG_W-1:0] mx_acc_x;
@@ -561,6 +544,9 @@ module ust_jrot (
   reg [MAX_PTR_W:0] mx_wr_ptr;
   reg [MAX_PTR_W:0] mx_rd_ptr;
 
+  wire mx_valid = tree_valid_pipe[TREE_LAT-1];
+  wire mx_first = tree_first_pipe[TREE_LAT-1];
+  wire mx_last = tree_last_pipe[TREE_LAT-1];
   wire [PART_MAG_W-1:0] mx_next_x = (mx_first || mx_half_x > mx_acc_x) ? mx_half_x : mx_acc_x;
   wire [PART_MAG_W-1:0] mx_next_y = (mx_first || mx_half_y > mx_acc_y) ? mx_half_y : mx_acc_y;
   wire out_norm = gram_out_valid && (gram_out_tag[TAG_W-1-:2] == UST_JMODE_NORM);
@@ -568,12 +554,12 @@ module ust_jrot (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mid_valid <= 1'b0;
-      mx_valid  <= 1'b0;
+      tree_valid_pipe <= {TREE_LAT{1'b0}};
       mx_wr_ptr <= {(MAX_PTR_W + 1) {1'b0}};
       mx_rd_ptr <= {(MAX_PTR_W + 1) {1'b0}};
     end else begin
       mid_valid <= g_valid && g_norm;
-      mx_valid  <= mid_valid;
+      tree_valid_pipe <= {tree_valid_pipe[TREE_LAT-2:0], mid_valid};
       if (mx_valid && mx_last) begin
         mx_wr_ptr <= mx_wr_ptr + 1'b1;
       end
@@ -584,30 +570,63 @@ module ust_jrot (
   end
 
   always @(posedge clk) begin
-    if (g_valid && g_norm) begin
-      mid_first <= !g_half && !g_slice;
-      mid_last  <= g_last;
-      mid_x     <= max_mid(g_x);
-      mid_y     <= max_mid(g_y);
+    mid_first <= !g_half && !g_slice;
+    mid_last <= g_last;
+    tree_first_pipe <= {tree_first_pipe[TREE_LAT-2:0], mid_first};
+    tree_last_pipe <= {tree_last_pipe[TREE_LAT-2:0], mid_last};
+  end
+
+  // 32 parts, then 16, 8, 4 and 2
+  genvar part;
+  generate
+    for (part = 0; part < PARTS / 2; part = part + 1) begin : g_mid
+      always @(posedge clk) begin
+        mid_x[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            g_x[2*part*UST_WIDE_W+:PART_MAG_W], g_x[(2*part+1)*UST_WIDE_W+:PART_MAG_W]
+        );
+        mid_y[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            g_y[2*part*UST_WIDE_W+:PART_MAG_W], g_y[(2*part+1)*UST_WIDE_W+:PART_MAG_W]
+        );
+      end
     end
-    if (mid_valid) begin
-      mx_first <= mid_first;
-      mx_last <= mid_last;
-      mx_half_x <= max_two(
-          max_two(
-              mid_x[0+:PART_MAG_W], mid_x[PART_MAG_W+:PART_MAG_W]
-          ),
-          max_two(
-              mid_x[2*PART_MAG_W+:PART_MAG_W], mid_x[3*PART_MAG_W+:PART_MAG_W])
-      );
-      mx_half_y <= max_two(
-          max_two(
-              mid_y[0+:PART_MAG_W], mid_y[PART_MAG_W+:PART_MAG_W]
-          ),
-          max_two(
-              mid_y[2*PART_MAG_W+:PART_MAG_W], mid_y[3*PART_MAG_W+:PART_MAG_W])
-      );
+
+    for (part = 0; part < PARTS / 4; part = part + 1) begin : g_tree8
+      always @(posedge clk) begin
+        tree8_x[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            mid_x[2*part*PART_MAG_W+:PART_MAG_W], mid_x[(2*part+1)*PART_MAG_W+:PART_MAG_W]
+        );
+        tree8_y[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            mid_y[2*part*PART_MAG_W+:PART_MAG_W], mid_y[(2*part+1)*PART_MAG_W+:PART_MAG_W]
+        );
+      end
     end
+
+    for (part = 0; part < PARTS / 8; part = part + 1) begin : g_tree4
+      always @(posedge clk) begin
+        tree4_x[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            tree8_x[2*part*PART_MAG_W+:PART_MAG_W], tree8_x[(2*part+1)*PART_MAG_W+:PART_MAG_W]
+        );
+        tree4_y[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            tree8_y[2*part*PART_MAG_W+:PART_MAG_W], tree8_y[(2*part+1)*PART_MAG_W+:PART_MAG_W]
+        );
+      end
+    end
+
+    for (part = 0; part < PARTS / 16; part = part + 1) begin : g_tree2
+      always @(posedge clk) begin
+        tree2_x[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            tree4_x[2*part*PART_MAG_W+:PART_MAG_W], tree4_x[(2*part+1)*PART_MAG_W+:PART_MAG_W]
+        );
+        tree2_y[part*PART_MAG_W+:PART_MAG_W] <= max_two(
+            tree4_y[2*part*PART_MAG_W+:PART_MAG_W], tree4_y[(2*part+1)*PART_MAG_W+:PART_MAG_W]
+        );
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    mx_half_x <= max_two(tree2_x[0+:PART_MAG_W], tree2_x[PART_MAG_W+:PART_MAG_W]);
+    mx_half_y <= max_two(tree2_y[0+:PART_MAG_W], tree2_y[PART_MAG_W+:PART_MAG_W]);
     if (mx_valid) begin
       mx_acc_x <= mx_next_x;
       mx_acc_y <= mx_next_y;
@@ -662,6 +681,6 @@ module ust_jrot (
   end
 
   assign jrot_idle = !(|{arr_valid_pipe, hi_valid, lane_valid_pipe, wb_q_pending, jrot_mem_we, g_valid,
-      gram_busy, mid_valid, mx_valid, norm_y_pending, jrot_gram_valid, jrot_norm_valid, jrot_vec_valid});
+      gram_busy, mid_valid, tree_valid_pipe, norm_y_pending, jrot_gram_valid, jrot_norm_valid, jrot_vec_valid});
 
 endmodule

@@ -83,6 +83,24 @@ module ust_jrot_dot (
     end
   endgenerate
 
+  // The products take three cycles, so the exponents wait one cycle before the largest is found.
+  reg [EXP_W-1:0] dot_exp_wait[0:TERMS-1];
+  reg [EXP_W-1:0] dot_quad_wait[0:QUADS-1];
+  reg [TERMS-1:0] dot_zero_wait;
+  reg [TERMS-1:0] dot_sign_wait;
+  integer wait_index;
+
+  always @(posedge clk) begin
+    for (wait_index = 0; wait_index < TERMS; wait_index = wait_index + 1) begin
+      dot_exp_wait[wait_index] <= dot_exp_s1[wait_index];
+    end
+    for (wait_index = 0; wait_index < QUADS; wait_index = wait_index + 1) begin
+      dot_quad_wait[wait_index] <= dot_quad_s1[wait_index];
+    end
+    dot_zero_wait <= dot_zero_s1;
+    dot_sign_wait <= dot_sign_s1;
+  end
+
   // stage 2: exact products and the largest exponent
   reg [EXP_W-1:0] dot_exp_s2[0:TERMS-1];
   reg [TERMS-1:0] dot_zero_s2;
@@ -96,7 +114,7 @@ module ust_jrot_dot (
 
   generate
     for (term = 0; term < QUADS; term = term + 1) begin : g_max_leaf
-      assign max_node[QUADS-1+term] = dot_quad_s1[term];
+      assign max_node[QUADS-1+term] = dot_quad_wait[term];
     end
     for (term = 0; term < QUADS - 1; term = term + 1) begin : g_max_node
       assign max_node[term] = (max_node[2*term+1] > max_node[2*term+2]) ? max_node[2*term+1] :
@@ -108,10 +126,10 @@ module ust_jrot_dot (
 
   always @(posedge clk) begin
     for (index = 0; index < TERMS; index = index + 1) begin
-      dot_exp_s2[index] <= dot_exp_s1[index];
+      dot_exp_s2[index] <= dot_exp_wait[index];
     end
-    dot_zero_s2 <= dot_zero_s1;
-    dot_sign_s2 <= dot_sign_s1;
+    dot_zero_s2 <= dot_zero_wait;
+    dot_sign_s2 <= dot_sign_wait;
     dot_max_s2  <= dot_max;
   end
 

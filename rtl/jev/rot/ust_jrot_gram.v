@@ -29,7 +29,7 @@ module ust_jrot_gram (
   localparam TERMS = 2 * LANES;
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
-  localparam DOT_LAT = 6;
+  localparam DOT_LAT = 7;
   localparam COMB_LAT = 4;
   localparam QUANTS = 4;
   localparam Q_ALPHA = 0;
@@ -283,12 +283,14 @@ module ust_jrot_gram (
   end
 
   // A one-slice column bypasses the slice combine. The choice is registered before the rounding,
-  // because its select fans out to every bit of the four sums.
+  // because its select fans out to every bit of the four sums. A negative sum is registered as
+  // its sign and ones' complement, so that the rounding's first stage only adds one.
   wire final_valid = in_two ? column_valid : (slice_valid & slice_last);
   reg sel_valid;
   reg [TAG_W-1:0] sel_tag;
   reg [EXP_W-1:0] sel_exp[0:QUANTS-1];
-  reg signed [SUM_W-1:0] sel_sum[0:QUANTS-1];
+  reg sel_neg[0:QUANTS-1];
+  reg [SUM_W-2:0] sel_ones[0:QUANTS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,9 +304,19 @@ module ust_jrot_gram (
     sel_tag <= in_two ? column_tag : slice_tag;
     for (quant = 0; quant < QUANTS; quant = quant + 1) begin
       sel_exp[quant] <= in_two ? column_exp[quant] : slice_exp[quant];
-      sel_sum[quant] <= in_two ? column_sum[quant] : slice_sum[quant];
     end
   end
+
+  generate
+    for (q = 0; q < QUANTS; q = q + 1) begin : g_sel
+      wire [SUM_W-1:0] sel_pick = in_two ? column_sum[q] : slice_sum[q];
+
+      always @(posedge clk) begin
+        sel_neg[q]  <= sel_pick[SUM_W-1];
+        sel_ones[q] <= sel_pick[SUM_W-2:0] ^ {(SUM_W - 1) {sel_pick[SUM_W-1]}};
+      end
+    end
+  endgenerate
 
   wire [UST_WIDE_W-1:0] round_y[0:QUANTS-1];
 
@@ -313,7 +325,8 @@ module ust_jrot_gram (
       ust_jrot_round u_round (
           .clk(clk),
           .round_exp(sel_exp[q]),
-          .round_sum(sel_sum[q]),
+          .round_neg(sel_neg[q]),
+          .round_ones(sel_ones[q]),
           .round_y(round_y[q])
       );
     end

@@ -1,7 +1,8 @@
 module ust_jrot_round (
     clk,
     round_exp,
-    round_sum,
+    round_neg,
+    round_ones,
     round_y
 );
 
@@ -26,7 +27,8 @@ module ust_jrot_round (
 
   input clk;
   input [EXP_W-1:0] round_exp;
-  input signed [SUM_W-1:0] round_sum;
+  input round_neg;
+  input [MAG_W-1:0] round_ones;
   output [UST_WIDE_W-1:0] round_y;
 
   function [LZC_W-1:0] leading_zeros;
@@ -45,14 +47,13 @@ module ust_jrot_round (
     end
   endfunction
 
-  // stage 1: magnitude, as the ones' complement plus one for a negative sum
-  wire round_neg = round_sum[SUM_W-1];
+  // stage 1: magnitude; a negative sum comes as its ones' complement, and one is added here
   wire [MAG_W-1:0] round_mag;
 
   ust_jrot_csadd #(
       .WIDTH(MAG_W)
   ) u_abs (
-      .csadd_a(round_neg ? ~round_sum[MAG_W-1:0] : round_sum[MAG_W-1:0]),
+      .csadd_a(round_ones),
       .csadd_b({{(MAG_W - 1) {1'b0}}, round_neg}),
       .csadd_y(round_mag)
   );
