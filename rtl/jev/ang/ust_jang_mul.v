@@ -82,7 +82,7 @@ module ust_jang_mul (
     mul_exp_s1  <= mul_exp_sum;
   end
 
-  // stage 2: partial products
+  // stage 2: the outer partial products, and the sum of the two cross products
   function [PART_W-1:0] joined;
     input [SUB_W-1:0] upper;
     input [SUB_W-1:0] lower;
@@ -91,9 +91,11 @@ module ust_jang_mul (
     end
   endfunction
 
+  wire [PART_W-1:0] mul_hl = joined(mul_high_sub_s1[1], mul_high_sub_s1[0]);
+  wire [PART_W-1:0] mul_lh = joined(mul_low_sub_s1[3], mul_low_sub_s1[2]);
+
   reg [PART_W-1:0] mul_hh_s2;
-  reg [PART_W-1:0] mul_hl_s2;
-  reg [PART_W-1:0] mul_lh_s2;
+  reg [PART_W:0] mul_cross_s2;
   reg [PART_W-1:0] mul_ll_s2;
   reg mul_sign_s2;
   reg mul_zero_s2;
@@ -101,25 +103,36 @@ module ust_jang_mul (
   reg signed [CALC_W-1:0] mul_exp_s2;
 
   always @(posedge clk) begin
-    mul_hh_s2   <= joined(mul_high_sub_s1[3], mul_high_sub_s1[2]);
-    mul_hl_s2   <= joined(mul_high_sub_s1[1], mul_high_sub_s1[0]);
-    mul_lh_s2   <= joined(mul_low_sub_s1[3], mul_low_sub_s1[2]);
-    mul_ll_s2   <= joined(mul_low_sub_s1[1], mul_low_sub_s1[0]);
+    mul_hh_s2 <= joined(mul_high_sub_s1[3], mul_high_sub_s1[2]);
+    mul_cross_s2 <= {1'b0, mul_hl} + {1'b0, mul_lh};
+    mul_ll_s2 <= joined(mul_low_sub_s1[1], mul_low_sub_s1[0]);
     mul_sign_s2 <= mul_sign_s1;
     mul_zero_s2 <= mul_zero_s1;
-    mul_sat_s2  <= mul_sat_s1;
-    mul_exp_s2  <= mul_exp_s1;
+    mul_sat_s2 <= mul_sat_s1;
+    mul_exp_s2 <= mul_exp_s1;
   end
 
-  // stage 3: sum of partial products
-  wire [PROD_W-1:0] mul_cross = {{HALF_W{1'b0}}, mul_hl_s2, {HALF_W{1'b0}}} +
-      {{HALF_W{1'b0}}, mul_lh_s2, {HALF_W{1'b0}}};
-  wire [PROD_W-1:0] mul_prod = {mul_hh_s2, mul_ll_s2} + mul_cross;
+  // Stage 3: sum of partial products. The high half is added for both carries while the low
+  // half settles, because a carry chain of the whole product misses the clock behind the
+  // all-ones flag. The sum with a carry in is formed on operands widened by a set bit, to keep
+  // synthesis from building it as an increment of the other sum.
+  wire [PROD_W-1:0] mul_addend = {{(HALF_W - 1) {1'b0}}, mul_cross_s2, {HALF_W{1'b0}}};
+  wire [PART_W:0] mul_low = {1'b0, mul_ll_s2} + {1'b0, mul_addend[PART_W-1:0]};
+  wire [PART_W-1:0] mul_high0 = mul_hh_s2 + mul_addend[PROD_W-1:PART_W];
+  // bit 0 of the widened sum is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PART_W:0] mul_high1 = {mul_hh_s2, 1'b1} + {mul_addend[PROD_W-1:PART_W], 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mul_carry_low = mul_low[PART_W];
+  wire [PART_W-1:0] mul_high = mul_carry_low ? mul_high1[PART_W:1] : mul_high0;
 
   // The low product bits are reduced to a sticky bit here, and the bits that both
-  // mantissa alignments share to one all-ones flag for the rounding carry.
-  wire mul_sticky_low = |mul_prod[MANT_W-3:0];
-  wire mul_ones_mid = &mul_prod[PROD_W-2:MANT_W];
+  // mantissa alignments share to one all-ones flag for the rounding carry, formed for both
+  // carries of the low half.
+  wire mul_sticky_low = |mul_low[MANT_W-3:0];
+  wire mul_ones_high0 = &mul_high0[PROD_W-PART_W-2:0];
+  wire mul_ones_high1 = &mul_high1[PROD_W-PART_W-1:1];
+  wire mul_ones_mid = mul_carry_low ? mul_ones_high1 : mul_ones_high0;
 
   // exponent ranges for an increment of 0, 1 or 2
   wire signed [CALC_W-1:0] mul_exp_inc[0:2];
@@ -146,7 +159,7 @@ module ust_jang_mul (
   reg mul_sat_s3;
 
   always @(posedge clk) begin
-    mul_high_s3 <= mul_prod[PROD_W-1:MANT_W-2];
+    mul_high_s3 <= {mul_high, mul_low[PART_W-1:MANT_W-2]};
     mul_sticky_s3 <= mul_sticky_low;
     mul_ones_s3 <= mul_ones_mid;
     mul_exp_base_s3 <= mul_exp_s2[OUT_EXP_W-1:0];
