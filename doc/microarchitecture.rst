@@ -1396,16 +1396,19 @@ Rotation lanes
 ^^^^^^^^^^^^^^
 
 Each lane takes element j of p and of q and forms p' = c_p p - conj(s) q and q' = s p + c_q q,
-with c_p = c_q = c during the sweeps. The two complex products are ``ust_jrot_cmul`` (seven cycles),
-which is ``ust_cmul`` with a second copy of its first operand for the cross products, and the
-four real products ``ust_fp_mul`` (three cycles, then delayed four). The final sums are
-``ust_fp_add``, so a lane takes 11 cycles and every product and sum is rounded as the arithmetic
+with c_p = c_q = c during the sweeps. Every product is ``ust_jrot_mul``, which is ``ust_fp_mul``
+with its partial products formed over two cycles (12 x 6 bits, then 12 x 12) and the same
+result one cycle later, in four cycles. The two complex products are ``ust_jrot_cmul`` (eight
+cycles), which is ``ust_cmul`` on these products with a second copy of its first operand for the
+cross products, and the four real products wait four cycles for them. The final sums are
+``ust_fp_add``, so a lane takes 12 cycles and every product and sum is rounded as the arithmetic
 rules say. Elements at or above M are zeroed as they leave the lanes and again at the Gram input.
 The half of p that waits for q is held in a slice register, and the second half of q in a half
 register. Each lane registers its operands, c and s after the half select, so that neither the
 select nor the broadcast of c and s sits in front of the multipliers. Every multiplier has
 operand registers of its own (three copies of p and of q, two of c_p and of c_q, four of s),
-so that no register bit drives more than one multiplier. A sweep writes p' back in the cycle of its second half and q' one cycle later. In the
+so that no register bit drives more than one multiplier. A sweep writes p' back in the cycle of
+its second half and q' one cycle later. In the
 scale pass c_p is 1/sigma and s is zero, so p' is the product of each part with 1/sigma rounded
 once, and it goes to ``jrot_vec_data`` in place of the store.
 
@@ -1458,7 +1461,8 @@ exponents) has the value S 2^(E - 300). The truncation costs at most 2^-42 of th
 of a group, which is far below one ulp of alpha and beta and below 2^-40 sqrt(alpha beta) for
 gamma. The testbench models this sum bit for bit. The norm pass uses the same path, alpha from p
 and beta from q, and keeps the largest part magnitude of each column in a running maximum beside
-it.
+it. The largest part of the 32 parts of a half slice is found by a tree of compares over three
+stages, two levels each.
 
 Adds of 58 bits are split over two stages (low half, then high half with the carry), because a
 carry chain of that length does not fit in one cycle of this library at the slow corner.
@@ -1470,8 +1474,8 @@ carry chain of that length does not fit in one cycle of this library at the slow
      - cycles
    * - Gram input register, one copy of x and y for the norms and one for gamma
      - 1
-   * - partial products, exponent sums
-     - 1
+   * - partial products, 12 x 6 bits then 12 x 12, exponent sums
+     - 2
    * - 48-bit products, largest exponent of the group
      - 1
    * - alignment, ones' complement of negative terms, count of negative terms
@@ -1482,7 +1486,7 @@ carry chain of that length does not fit in one cycle of this library at the slow
      - 2
    * - group combine: order, shift, low add, high add (again for the slices when M > 32)
      - 4 (8)
-   * - choice of the one-slice or two-slice sum
+   * - choice of the one-slice or two-slice sum, ones' complement of a negative sum
      - 1
    * - magnitude, leading zeros, normalize, round
      - 4
@@ -1492,7 +1496,7 @@ carry chain of that length does not fit in one cycle of this library at the slow
 Dependence chain
 ^^^^^^^^^^^^^^^^
 
-Up to M = 36 a sweep step is bound by the chain from pair 1 of step t to pair 0 of step t+1,
+Up to M = 38 a sweep step is bound by the chain from pair 1 of step t to pair 0 of step t+1,
 which needs the q column of pair 1. Counted from the cycle in which ``ust_jseq`` presents the
 read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 32:
 
@@ -1506,23 +1510,23 @@ read of slice 0 of q of pair 1 to the read of pair 0 of the next step, at M <= 3
    * - lane input register
      - 1
    * - rotation lane, second half
-     - 12
+     - 13
    * - Gram sums, from the lane output to ``jrot_gram_valid``
-     - 17
+     - 18
    * - ``ust_jang``, request to result
-     - 34
+     - 37
    * - table write, issue decision, read register
      - 2
    * - total
-     - 68
+     - 73
 
 A step is three cycles longer than the chain, the offset of that read from the start of the
-step, so it takes 71 cycles with the 34 cycles of ``ust_jang``. Every cycle added to the chain
+step, so it takes 76 cycles with the 37 cycles of ``ust_jang``. Every cycle added to the chain
 adds one cycle a step, 248 cycles in eight sweeps at M = 32. Above M = 32 the second slice adds
-two cycles of lane input and four of slice combine (79 cycles a step), and from M = 38 the lane
+two cycles of lane input and four of slice combine (84 cycles a step), and from M = 40 the lane
 work of P + 1 pairs, 4 (P + 1) cycles, is the longer. The sequencer spends one further cycle
-between two steps of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these step periods
-with its stand-in for ``ust_jang`` answering after 34 cycles:
+between two steps of the lane-bound sizes. The unit testbench (``make test-jrot``) measured these
+step periods with its stand-in for ``ust_jang`` answering after 37 cycles:
 
 .. list-table::
    :header-rows: 1
@@ -1531,7 +1535,7 @@ with its stand-in for ``ust_jang`` answering after 34 cycles:
      - cycles a step
      - lane utilization over the sweeps
    * - 8, 16, 32
-     - 71
+     - 76
      - 
    * - 48
      - 101
@@ -1540,15 +1544,15 @@ with its stand-in for ``ust_jang`` answering after 34 cycles:
      - 133
      - 96.3%
 
-With the stand-in 10 cycles slower the step at M = 32 takes 81 cycles. Eight sweeps at M = 32
-and tau = 0 take 17,569 cycles of steps, and the core run from ``jctl_run_start`` to the last
-eigenvector slice of a 32-column scale pass takes 17,992 cycles. The load, the ranking and the
+With the stand-in 10 cycles slower the step at M = 32 takes 86 cycles. Eight sweeps at M = 32
+and tau = 0 take 18,804 cycles of steps, and the core run from ``jctl_run_start`` to the last
+eigenvector slice of a 32-column scale pass takes 19,247 cycles. The load, the ranking and the
 stores of a whole job are not part of that figure.
 
 Rotation unit
 ~~~~~~~~~~~~~
 
-``ust_jang`` takes one request a cycle and answers every request after exactly 34 cycles, in
+``ust_jang`` takes one request a cycle and answers every request after exactly 37 cycles, in
 request order. It has no stall and no table of its own: the consumer of ``jang_rot_*`` keeps the
 rotations of a step. Rotation and norm requests share the output timing, so a norm result can
 never overtake a rotation result or the reverse.
@@ -1592,32 +1596,40 @@ sign of d.
      - 4
    * - scale, e = d^2 + 4 \|gamma\|^2
      - ``ust_jang_sumsq``
-     - 4
-     - 8
+     - 5
+     - 9
    * - r1 = 1/sqrt(e)
      - ``ust_jang_rsqrt``
      - 7
-     - 15
+     - 16
    * - y = 1 + \|d\| r1, and 2 gamma r1
-     - ``ust_jang_onep``, ``ust_fp_mul``
-     - 3
-     - 18
+     - ``ust_jang_onep``, ``ust_jang_mul``
+     - 4
+     - 20
    * - r2 = 1/sqrt(2y)
      - ``ust_jang_rsqrt``
      - 7
-     - 25
+     - 27
    * - c = y r2, s = 2 gamma r1 r2
-     - ``ust_fp_mul``
-     - 3
-     - 28
+     - ``ust_jang_mul``
+     - 4
+     - 31
    * - normalization, identity and c = 1 rules, sign of d
      - ``ust_jang_fix``
      - 6
-     - 34
+     - 37
 
-With this unit the dependence chain of a step at M = 32 is about 78 cycles, against 88 with a
-rotation unit of 44 cycles built from the library's present latencies (the other links
-unchanged).
+Each reciprocal square root drives three multipliers. It has one output register for each
+(``ust_jang_rsqrt`` with three copies, kept apart in synthesis), and those multipliers form their
+partial products over two cycles (12 x 6 bits, then 12 x 12), because synthesis otherwise shares
+the operand logic of the three and the 12 x 12 product behind that fan-out misses the clock at
+the slow corner. ``ust_jang_mul`` gives the result of ``ust_fp_mul`` one cycle later, and it adds
+the high half of the product for both carries of the low half, so that the all-ones flag of the
+rounding does not wait for the whole carry chain. ``ust_jang_onep`` forms its mantissa product
+over the same two cycles. In ``ust_jang_sumsq`` each square is
+shifted into the fixed-point sum in a stage of its own after the product. With this unit the
+dependence chain of a step at M = 32 is 73 cycles, against 80 with a rotation unit of 44 cycles
+(the other links unchanged).
 
 The threshold test and the rule for c run beside the chain (``ust_jang_gate``). The squares and
 alpha beta are products at the extended range, so none of them flushes or saturates. The test
@@ -1667,8 +1679,10 @@ and ``jout_order``. It is cleared at ``jctl_run_start``, and columns at or above
 
 The prefix sums S_b start five cycles after ``jseq_rank_start`` and take one entry a cycle. The list
 falls, so each sigma is at most the sum it joins and the sum's exponent grows by at most one a step.
-Each sigma is aligned one cycle ahead to the sum's exponent of that cycle and to one more, and the
-add picks the alignment that the previous step left. The sum and both of its rounded values are
+Two cycles ahead, each sigma's shift is formed against the sum's exponent of that cycle for a
+growth of zero, one and two, with its sticky bit from the position of its lowest one. One cycle
+ahead the sigma is aligned by the two shifts that the step before left, and the add picks the
+alignment that the previous step left. The sum and both of its rounded values are
 formed at once, and the exponent is picked from held values, so the loop is one add and a select.
 Every S_b is stored a cycle after it forms. Then f S_M is one rounded product, B_out is one more
 than the number of b up to B_max with S_b below it (the sums never fall), capped at B_max, and B_out
@@ -1685,7 +1699,7 @@ exponent bytes of ranks below B_out.
    * - last sigma to the end of ranking
      - 5
    * - ``jseq_rank_start`` to ``jout_done``
-     - M + 26, of which the prefix sums take M and f S_M, B_out and the fraction 17
+     - M + 27, of which the prefix sums take M and f S_M, B_out and the fraction 17
 
-With the norm pass at two cycles a column and the 34 cycles of ``ust_jang``, the norms, ranking
-and beam rule take about 128 + 34 + 90 = 252 cycles at M = 64.
+With the norm pass at two cycles a column and the 37 cycles of ``ust_jang``, the norms, ranking
+and beam rule take about 128 + 37 + 91 = 256 cycles at M = 64.
