@@ -15,12 +15,13 @@ include tools/elab.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
+TEST_FOLDERS :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
 include $(wildcard dv/jev/jev.mk)
 
-.PHONY: all check ci ci-formal lint elab test mutants mutants-precoder mutants-jev mutants-prove clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all check ci ci-formal ci-results lint elab test mutants mutants-precoder mutants-jev mutants-prove clean $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-jev elab-jev
 
 all: check
@@ -56,9 +57,11 @@ elab-jev:
 	$(call check_team_tools)
 	$(call gate_elab,$(ROOT)/build/elab-jev,ust_jev,$(ROOT)/rtl/ust_jev.f,$(wildcard $(ROOT)/rtl/ram/sim/*.v))
 
-# the coverage runs write results files of their own, which their report reads
+# The closing count reads the results file of every folder that the targets above write, and no
+# other, so that a folder left by an earlier run of another target is never counted. A missing
+# file fails the count.
 test: $(UNIT_TESTS) $(TOP_TESTS)
-	$(PYTHON) dv/check_results.py $(filter-out build/coverage/%,$(wildcard build/*/results.xml build/*/*/results.xml))
+	$(PYTHON) dv/check_results.py $(addsuffix /results.xml,$(TEST_FOLDERS))
 
 # deliberate test bugs of the units listed for CI, each on a copy of the tree; under a parallel
 # make each run takes one of its jobs. A run shares the machine with the rest of CI, where a
@@ -83,6 +86,10 @@ ci: $(CI_LONGEST) test lint elab ci-formal ci-coverage
 
 ci-formal: $(FORMAL_TARGETS)
 	@echo "formal: all $(words $(FORMAL_TASKS)) tasks passed"
+
+# the closing count of CI over the tests of make test and the coverage runs, read after make ci
+ci-results:
+	@$(PYTHON) dv/check_results.py $(addsuffix /results.xml,$(TEST_FOLDERS)) $(COV_RESULTS)
 
 # the equivalence proofs of the proved rows, run again; minutes each, so outside CI
 mutants-prove:

@@ -120,6 +120,9 @@ COV_JEV_RUNS := $(COV_JEV_TOP_RUNS) $(COV_JEV_UNIT_RUNS)
 COV_JEV_BUILD := $(COV_DIR)/jev-build/sim_build
 COV_JEV_PATH = $(ROOT)/dv/jev:$(ROOT)/dv/model
 
+# the results file of every run of both blocks, for the closing count of CI
+COV_RESULTS = $(foreach run,$(COV_RUNS) $(COV_JEV_RUNS),$(COV_DIR)/$(run)/results.xml)
+
 .PHONY: coverage-jev coverage-runs-jev coverage-build-jev $(addprefix coverage-run-,$(COV_JEV_RUNS))
 
 coverage-build-jev:

@@ -1,4 +1,5 @@
 TOP_TESTS += model-test-jev test-jev perf-jev-32
+TEST_FOLDERS += $(ROOT)/build/jev $(ROOT)/build/perf-jev-32
 
 JEV_PYTHONPATH := $(ROOT)/dv/jev:$(ROOT)/dv/model
 JEV_SOURCES := -F $(ROOT)/dv/sim_jev.f

@@ -1,4 +1,5 @@
 TOP_TESTS += test-closure test-closure-small
+TEST_FOLDERS += $(ROOT)/build/closure/large $(ROOT)/build/closure/small
 
 CLOSURE_TARGETS := test-closure test-closure-small
 CLOSURE_SMALL_TESTS := test_numeric_pivot test_start_v_by_guard test_search_fail test_later_search_fail \

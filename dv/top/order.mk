@@ -1,4 +1,5 @@
 TOP_TESTS += test-order
+TEST_FOLDERS += $(ROOT)/build/order
 
 .PHONY: test-order
 

@@ -1,8 +1,8 @@
-TOP_TESTS += test-review test-review-case1 test-review-case2 test-review-latency test-review-util \
-  test-review-util-small
-
 REVIEW_TARGETS := test-review test-review-case1 test-review-case2 test-review-latency test-review-util \
   test-review-util-small
+
+TOP_TESTS += $(REVIEW_TARGETS)
+TEST_FOLDERS += $(patsubst test-%,$(ROOT)/build/%,$(REVIEW_TARGETS))
 
 .PHONY: $(REVIEW_TARGETS)
 

@@ -1,4 +1,5 @@
 TOP_TESTS += test-system test-system-small test-system-random
+TEST_FOLDERS += $(addprefix $(ROOT)/build/system/,large small random)
 
 SYSTEM_TWO_STATE_SEED ?= 5
 SYSTEM_PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model

@@ -1,4 +1,5 @@
 TOP_TESTS += model-test test-top test-top-small test-top-verilator
+TEST_FOLDERS += $(ROOT)/build/top $(ROOT)/build/top-small $(ROOT)/build/top-verilator
 
 TOP_PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model
 TOP_VERILATOR_TEST ?= test_smoke_job

@@ -1,4 +1,5 @@
 UNIT_TESTS += test-ctl
+TEST_FOLDERS += $(addprefix $(ROOT)/build/ctl/,large small random)
 .PHONY: test-ctl
 CTL_UNIT_SRC = +incdir+$(ROOT)/rtl/include -F $(ROOT)/rtl/ctl/ctl.f -F $(ROOT)/dv/checkers/ctl/ctl.f
 CTL_UNIT_PATH = $(ROOT)/dv/unit/ctl

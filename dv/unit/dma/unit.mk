@@ -1,4 +1,5 @@
 UNIT_TESTS += test-dma
+TEST_FOLDERS += $(ROOT)/build/dma/large $(ROOT)/build/dma/small
 .PHONY: test-dma test-dma-large test-dma-small
 test-dma: test-dma-large test-dma-small
 test-dma-large:

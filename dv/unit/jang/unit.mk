@@ -1,6 +1,7 @@
 JANG_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/jev/ang/ang.f -F $(ROOT)/dv/checkers/jang/jang.f
 
 UNIT_TESTS += test-jang
+TEST_FOLDERS += $(ROOT)/build/jang
 .PHONY: test-jang
 test-jang:
 	$(call sim_cocotb,$(ROOT)/build/jang,ust_jang,+incdir+$(ROOT)/rtl/include $(JANG_SOURCES),test_jang,$(ROOT)/dv/unit/jang)

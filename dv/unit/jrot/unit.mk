@@ -5,6 +5,7 @@ JROT_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/
 
 # the sweep of every size takes about six minutes, so it runs as a target of its own
 UNIT_TESTS += test-jrot test-jrot-order
+TEST_FOLDERS += $(ROOT)/build/jrot $(ROOT)/build/jrot-order
 .PHONY: test-jrot test-jrot-order
 test-jrot: export COCOTB_TEST_FILTER = ^(?!.*test_order_every_size)
 # the three units start from random state, so that none relies on initial values

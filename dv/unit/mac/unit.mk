@@ -1,4 +1,5 @@
 UNIT_TESTS += test-mac test-mac-small
+TEST_FOLDERS += $(ROOT)/build/mac $(ROOT)/build/mac-small
 MAC_TB_FILES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/mac/mac.f -F $(ROOT)/dv/checkers/mac/mac.f
 .PHONY: test-mac test-mac-small
 test-mac:

@@ -2,6 +2,7 @@ MEM_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/r
   -F $(ROOT)/rtl/mem/mem.f -F $(ROOT)/dv/checkers/mem/mem.f
 
 UNIT_TESTS += test-mem test-mem-small
+TEST_FOLDERS += $(addprefix $(ROOT)/build/mem/,ram large small)
 .PHONY: test-mem test-mem-small
 test-mem:
 	$(call sim_cocotb,$(ROOT)/build/mem/ram,tb_ram,-F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/ram/sim/sim.f $(ROOT)/dv/unit/mem/tb_ram.v,test_ram,$(ROOT)/dv/unit/mem)
