@@ -1,23 +1,35 @@
 TOP_TESTS += model-test test-top test-top-small test-top-verilator
-TEST_FOLDERS += $(ROOT)/build/top $(ROOT)/build/top-small $(ROOT)/build/top-verilator
+TEST_FOLDERS += $(ROOT)/build/top-uniform $(ROOT)/build/top-corner $(ROOT)/build/top-rest \
+  $(ROOT)/build/top-small $(ROOT)/build/top-verilator
 
 TOP_PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model
 TOP_VERILATOR_TEST ?= test_smoke_job
 TOP_VERILATOR_FILES ?= $(ROOT)/dv/sim_large.f
+TOP_PARTS := test-top-uniform test-top-corner test-top-rest
 
-.PHONY: model-test test-top test-top-small test-top-verilator
+.PHONY: model-test test-top test-top-small test-top-verilator $(TOP_PARTS)
 
 # the model's matrices are small, and a threaded BLAS only adds contention
-model-test test-top test-top-small test-top-verilator: export OPENBLAS_NUM_THREADS = 1
-model-test test-top test-top-small test-top-verilator: export OMP_NUM_THREADS = 1
+model-test $(TOP_PARTS) test-top-small test-top-verilator: export OPENBLAS_NUM_THREADS = 1
+model-test $(TOP_PARTS) test-top-small test-top-verilator: export OMP_NUM_THREADS = 1
 
 # pytest exits 5 when it collects nothing, which fails the recipe as any other non-zero code
 model-test:
 	cd $(ROOT)/dv/model && PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=$(TOP_PYTHONPATH) \
 	  $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py test_float_run.py $(ROOT)/dv/top/test_check.py
 
-test-top:
-	$(call sim_cocotb,$(ROOT)/build/top,ust_top,-F $(ROOT)/dv/sim_large.f,test_top,$(TOP_PYTHONPATH))
+# The large build runs test_top in three simulations side by side, each with a part of its tests.
+# The last part takes every test that the others do not name, so a new test cannot be missed.
+TOP_CORNER_TESTS := test_corner_jobs|test_bus_errors|test_mixed_jobs|test_smoke_job|test_registers
+
+test-top: $(TOP_PARTS)
+
+test-top-uniform: export COCOTB_TEST_FILTER = \.test_uniform_jobs$$
+test-top-corner: export COCOTB_TEST_FILTER = \.($(TOP_CORNER_TESTS))$$
+test-top-rest: export COCOTB_TEST_FILTER = \.(?!(test_uniform_jobs|$(TOP_CORNER_TESTS))$$)
+
+$(TOP_PARTS): test-%:
+	$(call sim_cocotb,$(ROOT)/build/$*,ust_top,-F $(ROOT)/dv/sim_large.f,test_top,$(TOP_PYTHONPATH))
 
 test-top-small:
 	$(call sim_cocotb,$(ROOT)/build/top-small,ust_top,-F $(ROOT)/dv/sim_small.f,test_top,$(TOP_PYTHONPATH))
