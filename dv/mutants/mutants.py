@@ -332,7 +332,8 @@ def run_one(row, timeout):
     log = os.path.join(target, "mutant.log")
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(["make", "-C", target, row["test"]], stdout=handle,
+            # -k runs every part of a test that is split into several targets
+            result = subprocess.run(["make", "-k", "-C", target, row["test"]], stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "timeout"
