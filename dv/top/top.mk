@@ -5,6 +5,7 @@ TEST_FOLDERS += $(ROOT)/build/top-uniform $(ROOT)/build/top-corner $(ROOT)/build
 TOP_PYTHONPATH := $(ROOT)/dv/top:$(ROOT)/dv/model
 TOP_VERILATOR_TEST ?= test_smoke_job
 TOP_VERILATOR_FILES ?= $(ROOT)/dv/sim_large.f
+TOP_VERILATOR_JOBS ?= $(shell nproc)
 TOP_PARTS := test-top-uniform test-top-corner test-top-rest
 
 .PHONY: model-test test-top test-top-small test-top-verilator $(TOP_PARTS)
@@ -34,8 +35,10 @@ $(TOP_PARTS): test-%:
 test-top-small:
 	$(call sim_cocotb,$(ROOT)/build/top-small,ust_top,-F $(ROOT)/dv/sim_small.f,test_top,$(TOP_PYTHONPATH))
 
-# one test of the same testbench under Verilator, which also counts line coverage; the model
-# is compiled unoptimized because the C++ build, not the short run, takes the time
+# One test of the same testbench under Verilator, which also counts line coverage. The model is
+# compiled unoptimized because the C++ build, not the short run, takes the time. It compiles with
+# jobs of its own, as the coverage models do, because under make ci the shared pool is full and
+# this build is on the longest path.
 test-top-verilator:
 	rm -rf $(ROOT)/build/top-verilator && mkdir -p $(ROOT)/build/top-verilator
 	cd $(ROOT)/build/top-verilator && PYTHONPATH=$(TOP_PYTHONPATH) COCOTB_RANDOM_SEED=1 \
@@ -43,7 +46,7 @@ test-top-verilator:
 	  $(MAKE) -f $$(cocotb-config --makefiles)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
 	  COCOTB_TOPLEVEL=ust_top COCOTB_TEST_MODULES=test_top COCOTB_TEST_FILTER=$(TOP_VERILATOR_TEST) \
 	  COCOTB_RESULTS_FILE=results.xml SIM_BUILD=sim_build VERILOG_SOURCES= \
-	  BUILD_ARGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(VERILATOR_CXX_ARGS)" \
+	  BUILD_ARGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 $(VERILATOR_CXX_ARGS) -j$(TOP_VERILATOR_JOBS)" \
 	  > sim.log 2>&1; rc=$$?; tail -n 4 sim.log; \
 	  if [ $$rc -ne 0 ]; then echo "verilator run exited $$rc, see build/top-verilator/sim.log"; exit 1; fi
 	$(PYTHON) dv/check_results.py $(ROOT)/build/top-verilator/results.xml
