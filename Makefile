@@ -78,9 +78,10 @@ mutants-jev:
 # the order listed, so the longest runs are named first, the engine's among them.
 CI_LONGEST := coverage-build-jev coverage-build-top-small mutants-jev test-top-verilator \
   mutants-precoder test-jrot-order coverage-run-jrot test-review-case1 test-review-case2 \
-  test-review-case3 $(TOP_PARTS) $(JEV_PARTS) test-review formal-task-ust_dma.both.bounded-18 \
-  formal-task-ust_dma.read.bounded-21 formal-task-ust_dma.write.bounded-18 \
-  formal-task-ust_mac.bmc.bounded-34 formal-task-ust_dma_burst.progress.induction
+  test-review-case3 $(TOP_PARTS) $(JEV_PARTS) test-review $(SYSTEM_PARTS) \
+  formal-task-ust_dma.both.bounded-18 formal-task-ust_dma.read.bounded-21 \
+  formal-task-ust_dma.write.bounded-18 formal-task-ust_mac.bmc.bounded-34 \
+  formal-task-ust_dma_burst.progress.induction
 
 ci: $(CI_LONGEST) test lint elab ci-formal ci-coverage
 
