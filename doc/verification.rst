@@ -1229,3 +1229,108 @@ simulations, so the run times are those of a loaded machine.
      - 2 of 2 passed. The M = 64 job and the M = 48 job (rank 12, 60 dB) converge after 13
        sweeps, as the model does
 
+
+CI runs
+-------
+
+``.ci/run`` runs ``make ci`` on a clean clone with one make job for each core, so every check of
+both blocks draws on one pool of jobs. A parallel make cannot shorten a job that is one
+simulation, so the longest cocotb modules run in parts. Each part is a simulation of its own,
+with its own build folder, and runs a subset of the module's tests chosen by
+``COCOTB_TEST_FILTER``. The last part of each module runs every test that the others do not name,
+so every test runs exactly once and a new test cannot be left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - targets
+     - tests in each
+   * - ``test_top``, large build
+     - ``test-top-uniform``, ``test-top-corner``, ``test-top-rest``
+     - 1, 5, 5
+   * - ``test_jev_top``
+     - ``test-jev-sizes``, ``test-jev-corner``, ``test-jev-rest``
+     - 1, 3, 11
+   * - ``test_system``, large build
+     - ``test-system-traffic``, ``test-system-rest``
+     - 3, 3
+   * - ``test_system``, small build from a random start
+     - ``test-system-random-traffic``, ``test-system-random-rest``
+     - 3, 3
+   * - ``test_review``, large build
+     - ``test-review-case1``, ``test-review-case2``, ``test-review-case3``,
+       ``test-review-latency``, ``test-review-util``, ``test-review``
+     - 1, 1, 1, 1, 1, 5
+
+``make test-top``, ``make test-jev``, ``make test-system`` and ``make test-system-random`` run all
+of their parts, and so does a mutant row that names ``test-jev``. Every part fails on a failed
+test, on a results file without a test and on a non-zero exit of the simulator, as the whole
+module did. In a run from a random start, the first test of each part is the one that starts
+from the random state. ``CI_LONGEST`` in the Makefile names the longest jobs first, so that make
+starts them first, and the Verilator model of ``test-top-verilator`` is compiled with jobs of its
+own, as the coverage models are.
+
+The closing count of ``make test`` reads the results file of every build folder that its targets
+write, and no other, so that a folder left by another target (an accuracy shard or a latency run)
+is never counted. ``.ci/run`` reads the same files and those of the coverage runs through
+``make ci-results``. A listed file that is missing fails the count.
+
+The run times below were measured on an 8-core host that other simulations kept at a load of 19
+to 31, so they are longer than on an idle host, and a test's time varied by a factor of two or
+more from run to run. Alone means the target ran by itself with ``make -j1``, one target at a time, on the
+tree before the split (commit 0770b29). The parts ran in ``make -j3 test`` on commit f817a66, and
+the parts of ``test_system`` with ``make -j1`` on commit 8394fd9 beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - tests
+     - wall time
+   * - ``test-top`` (one simulation, alone)
+     - 11
+     - 1,471 s
+   * - ``test-top-uniform``, ``-corner``, ``-rest``
+     - 1, 5, 5
+     - 410 s, 480 s, 582 s
+   * - ``test-jev`` (one simulation, alone)
+     - 15
+     - 945 s
+   * - ``test-jev-sizes``, ``-corner``, ``-rest``
+     - 1, 3, 11
+     - 308 s, 502 s, 699 s
+   * - ``test-review`` with case 3 (alone)
+     - 6
+     - 1,342 s
+   * - ``test-review-case3``, ``test-review``
+     - 1, 5
+     - 652 s, 764 s
+   * - ``test-system-random`` (one simulation, alone)
+     - 6
+     - 423 s
+   * - ``test-system-random-traffic``, ``-rest``
+     - 3, 3
+     - 169 s, 171 s
+   * - ``test-system`` (one simulation, in ``make -j3 test``)
+     - 6
+     - 799 s
+   * - ``test-system-traffic``, ``-rest``
+     - 3, 3
+     - 348 s, 480 s
+   * - ``test-review-case1``, ``test-review-case2``
+     - 1, 1
+     - 874 s, 882 s
+   * - ``test-jrot-order``
+     - 1
+     - 1,025 s
+   * - ``test-top-verilator``, model compiled with 2 jobs of its own
+     - 1
+     - 1,506 s
+
+In the CI run on d03a886 (``.ci/run``, 8 jobs, 3,086 s, before the split), the longest jobs were
+the engine's mutant runs (2,426 s, 1,050 s of it one run of ``test-jev`` on mutant row 7),
+``test-top-verilator`` (1,943 s, of which 1,375 s went to compiling its model from the shared
+pool of jobs), ``test-top`` (1,278 s), ``test-jrot-order`` (1,165 s), ``test-jev`` (1,060 s) and
+the coverage run of the sweep core (970 s). Its jobs took about 22,300 s in all, so on that host
+the run could not have ended much before 2,800 s in any order.
