@@ -1396,9 +1396,9 @@ Rotation lanes
 ^^^^^^^^^^^^^^
 
 Each lane takes element j of p and of q and forms p' = c_p p - conj(s) q and q' = s p + c_q q,
-with c_p = c_q = c during the sweeps. Every product is ``ust_jrot_mul``, which is ``ust_fp_mul``
-with its partial products formed over two cycles (12 x 6 bits, then 12 x 12) and the same
-result one cycle later, in four cycles. The two complex products are ``ust_jrot_cmul`` (eight
+with c_p = c_q = c during the sweeps. Every product is ``ust_jev_mul``, the engine's multiplier
+(described with the angle unit below), which gives the result of ``ust_fp_mul`` one cycle later,
+in four cycles. The two complex products are ``ust_jrot_cmul`` (eight
 cycles), which is ``ust_cmul`` on these products with a second copy of its first operand for the
 cross products, and the four real products wait four cycles for them. The final sums are
 ``ust_fp_add``, so a lane takes 12 cycles and every product and sum is rounded as the arithmetic
@@ -1603,7 +1603,7 @@ sign of d.
      - 7
      - 16
    * - y = 1 + \|d\| r1, and 2 gamma r1
-     - ``ust_jang_onep``, ``ust_jang_mul``
+     - ``ust_jang_onep``, ``ust_jev_mul``
      - 4
      - 20
    * - r2 = 1/sqrt(2y)
@@ -1611,7 +1611,7 @@ sign of d.
      - 7
      - 27
    * - c = y r2, s = 2 gamma r1 r2
-     - ``ust_jang_mul``
+     - ``ust_jev_mul``
      - 4
      - 31
    * - normalization, identity and c = 1 rules, sign of d
@@ -1623,9 +1623,10 @@ Each reciprocal square root drives three multipliers. It has one output register
 (``ust_jang_rsqrt`` with three copies, kept apart in synthesis), and those multipliers form their
 partial products over two cycles (12 x 6 bits, then 12 x 12), because synthesis otherwise shares
 the operand logic of the three and the 12 x 12 product behind that fan-out misses the clock at
-the slow corner. ``ust_jang_mul`` gives the result of ``ust_fp_mul`` one cycle later, and it adds
-the high half of the product for both carries of the low half, so that the all-ones flag of the
-rounding does not wait for the whole carry chain. ``ust_jang_onep`` forms its mantissa product
+the slow corner. These are ``ust_jev_mul``, the engine's one multiplier, which the rotation lanes
+use as well. It gives the result of ``ust_fp_mul`` one cycle later, and it adds the high half of
+the product for both carries of the low half, so that the all-ones flag of the rounding does not
+wait for the whole carry chain. ``ust_jang_onep`` forms its mantissa product
 over the same two cycles. In ``ust_jang_sumsq`` each square is
 shifted into the fixed-point sum in a stage of its own after the product. With this unit the
 dependence chain of a step at M = 32 is 73 cycles, against 80 with a rotation unit of 44 cycles

@@ -7,7 +7,7 @@ localparam [1:0] UST_JMODE_SCALE = 2'd3;
 // held columns of the sweep, indexed by the next step's pair modulo four
 localparam UST_JHELD_SLOTS = 4;
 
-// lane latency: a product of ust_jrot_mul, the complex product's add, then the final add
+// lane latency: a product of ust_jev_mul, the complex product's add, then the final add
 localparam UST_JMUL_LAT = UST_MUL_LAT + 1;
 localparam UST_JCMUL_LAT = UST_JMUL_LAT + UST_ADD_LAT;
 localparam UST_JLANE_LAT = UST_JCMUL_LAT + UST_ADD_LAT;

@@ -1,3 +1,4 @@
+ust_jev_mul.v
 -F ang/ang.f
 -F out/out.f
 -F mem/mem.f

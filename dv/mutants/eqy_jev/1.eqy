@@ -1,12 +1,12 @@
 [gold]
-read_verilog -sv -lib -Igold/rtl/include gold/rtl/jev/ang/ust_jang_mant_mul.v gold/rtl/jev/ang/ust_jang_mul.v gold/rtl/jev/ang/ust_jang_rsqrt.v gold/rtl/jev/ang/ust_jang_sumsq.v gold/rtl/jev/ang/ust_jang_onep.v gold/rtl/jev/ang/ust_jang_gate.v gold/rtl/jev/ang/ust_jang_ratio.v gold/rtl/jev/ang/ust_jang_fix.v gold/rtl/lib/ust_fp_add.v gold/rtl/lib/ust_fp_mul.v
+read_verilog -sv -lib -Igold/rtl/include gold/rtl/jev/ang/ust_jang_mant_mul.v gold/rtl/jev/ust_jev_mul.v gold/rtl/jev/ang/ust_jang_rsqrt.v gold/rtl/jev/ang/ust_jang_sumsq.v gold/rtl/jev/ang/ust_jang_onep.v gold/rtl/jev/ang/ust_jang_gate.v gold/rtl/jev/ang/ust_jang_ratio.v gold/rtl/jev/ang/ust_jang_fix.v gold/rtl/lib/ust_fp_add.v gold/rtl/lib/ust_fp_mul.v
 read_verilog -sv -Igold/rtl/include gold/rtl/jev/ang/ust_jang.v wrap_jang.v
 prep -top wrap_jang
 flatten
 opt_clean
 
 [gate]
-read_verilog -sv -lib -Igate/rtl/include gate/rtl/jev/ang/ust_jang_mant_mul.v gate/rtl/jev/ang/ust_jang_mul.v gate/rtl/jev/ang/ust_jang_rsqrt.v gate/rtl/jev/ang/ust_jang_sumsq.v gate/rtl/jev/ang/ust_jang_onep.v gate/rtl/jev/ang/ust_jang_gate.v gate/rtl/jev/ang/ust_jang_ratio.v gate/rtl/jev/ang/ust_jang_fix.v gate/rtl/lib/ust_fp_add.v gate/rtl/lib/ust_fp_mul.v
+read_verilog -sv -lib -Igate/rtl/include gate/rtl/jev/ang/ust_jang_mant_mul.v gate/rtl/jev/ust_jev_mul.v gate/rtl/jev/ang/ust_jang_rsqrt.v gate/rtl/jev/ang/ust_jang_sumsq.v gate/rtl/jev/ang/ust_jang_onep.v gate/rtl/jev/ang/ust_jang_gate.v gate/rtl/jev/ang/ust_jang_ratio.v gate/rtl/jev/ang/ust_jang_fix.v gate/rtl/lib/ust_fp_add.v gate/rtl/lib/ust_fp_mul.v
 read_verilog -sv -Igate/rtl/include gate/rtl/jev/ang/ust_jang.v wrap_jang.v
 prep -top wrap_jang
 flatten

@@ -1,4 +1,4 @@
-JANG_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/jev/ang/ang.f -F $(ROOT)/dv/checkers/jang/jang.f
+JANG_SOURCES = -F $(ROOT)/rtl/lib/lib.f $(ROOT)/rtl/jev/ust_jev_mul.v -F $(ROOT)/rtl/jev/ang/ang.f -F $(ROOT)/dv/checkers/jang/jang.f
 
 UNIT_TESTS += test-jang
 .PHONY: test-jang

@@ -1,5 +1,5 @@
 JROT_SOURCES = -F $(ROOT)/rtl/lib/lib.f -F $(ROOT)/rtl/ram/ram.f -F $(ROOT)/rtl/ram/sim/sim.f \
-  -F $(ROOT)/rtl/jev/mem/mem.f -F $(ROOT)/rtl/jev/rot/rot.f -F $(ROOT)/rtl/jev/seq/seq.f \
+  -F $(ROOT)/rtl/jev/mem/mem.f $(ROOT)/rtl/jev/ust_jev_mul.v -F $(ROOT)/rtl/jev/rot/rot.f -F $(ROOT)/rtl/jev/seq/seq.f \
   -F $(ROOT)/dv/checkers/jmem/jmem.f -F $(ROOT)/dv/checkers/jseq/jseq.f -F $(ROOT)/dv/checkers/jrot/jrot.f \
   $(ROOT)/dv/unit/jrot/tb_jcore.v
 

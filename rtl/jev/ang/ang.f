@@ -1,5 +1,4 @@
 ust_jang_mant_mul.v
-ust_jang_mul.v
 ust_jang_rsqrt.v
 ust_jang_sumsq.v
 ust_jang_onep.v

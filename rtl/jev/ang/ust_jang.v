@@ -251,14 +251,14 @@ module ust_jang (
       .y  (ang_y)
   );
 
-  ust_jang_mul u_g_real (
+  ust_jev_mul u_g_real (
       .clk(clk),
       .a  (ang_gamma2_pipe[AT_R1-AT_E-1][UST_WIDE_W-1:0]),
       .b  (ang_r1[2*UST_WIDE_W-1:UST_WIDE_W]),
       .y  (ang_g_real)
   );
 
-  ust_jang_mul u_g_imag (
+  ust_jev_mul u_g_imag (
       .clk(clk),
       .a  (ang_gamma2_pipe[AT_R1-AT_E-1][UST_CWIDE_W-1:UST_WIDE_W]),
       .b  (ang_r1[3*UST_WIDE_W-1:2*UST_WIDE_W]),
@@ -292,21 +292,21 @@ module ust_jang (
   wire [UST_WIDE_W-1:0] ang_s_real;
   wire [UST_WIDE_W-1:0] ang_s_imag;
 
-  ust_jang_mul u_c (
+  ust_jev_mul u_c (
       .clk(clk),
       .a  (ang_y_pipe[AT_R2-AT_Y-1]),
       .b  (ang_r2[UST_WIDE_W-1:0]),
       .y  (ang_c)
   );
 
-  ust_jang_mul u_s_real (
+  ust_jev_mul u_s_real (
       .clk(clk),
       .a  (ang_g_pipe[AT_R2-AT_Y-1][UST_WIDE_W-1:0]),
       .b  (ang_r2[2*UST_WIDE_W-1:UST_WIDE_W]),
       .y  (ang_s_real)
   );
 
-  ust_jang_mul u_s_imag (
+  ust_jev_mul u_s_imag (
       .clk(clk),
       .a  (ang_g_pipe[AT_R2-AT_Y-1][UST_CWIDE_W-1:UST_WIDE_W]),
       .b  (ang_r2[3*UST_WIDE_W-1:2*UST_WIDE_W]),

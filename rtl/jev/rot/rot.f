@@ -1,4 +1,3 @@
-ust_jrot_mul.v
 ust_jrot_cmul.v
 ust_jrot_lane.v
 ust_jrot_csadd.v

@@ -45,7 +45,7 @@ module ust_jrot_cmul (
   wire [OUT_W-1:0] cmul_ir;
 
   // real products
-  ust_jrot_mul #(
+  ust_jev_mul #(
       .OUT_EXP_W(OUT_EXP_W)
   ) u_mul_rr (
       .clk(clk),
@@ -54,7 +54,7 @@ module ust_jrot_cmul (
       .y  (cmul_rr)
   );
 
-  ust_jrot_mul #(
+  ust_jev_mul #(
       .OUT_EXP_W(OUT_EXP_W)
   ) u_mul_ii (
       .clk(clk),
@@ -63,7 +63,7 @@ module ust_jrot_cmul (
       .y  (cmul_ii)
   );
 
-  ust_jrot_mul #(
+  ust_jev_mul #(
       .OUT_EXP_W(OUT_EXP_W)
   ) u_mul_ri (
       .clk(clk),
@@ -72,7 +72,7 @@ module ust_jrot_cmul (
       .y  (cmul_ri)
   );
 
-  ust_jrot_mul #(
+  ust_jev_mul #(
       .OUT_EXP_W(OUT_EXP_W)
   ) u_mul_ir (
       .clk(clk),

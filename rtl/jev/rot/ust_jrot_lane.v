@@ -71,28 +71,28 @@ module ust_jrot_lane (
   wire [UST_CWIDE_W-1:0] lane_cp_p;
   wire [UST_CWIDE_W-1:0] lane_cq_q;
 
-  ust_jrot_mul u_mul_p_real (
+  ust_jev_mul u_mul_p_real (
       .clk(clk),
       .a  (lane_cp_real),
       .b  (lane_p_mul[UST_WIDE_W-1:0]),
       .y  (lane_cp_p[UST_WIDE_W-1:0])
   );
 
-  ust_jrot_mul u_mul_p_imag (
+  ust_jev_mul u_mul_p_imag (
       .clk(clk),
       .a  (lane_cp_imag),
       .b  (lane_p_mul[UST_CWIDE_W-1:UST_WIDE_W]),
       .y  (lane_cp_p[UST_CWIDE_W-1:UST_WIDE_W])
   );
 
-  ust_jrot_mul u_mul_q_real (
+  ust_jev_mul u_mul_q_real (
       .clk(clk),
       .a  (lane_cq_real),
       .b  (lane_q_mul[UST_WIDE_W-1:0]),
       .y  (lane_cq_q[UST_WIDE_W-1:0])
   );
 
-  ust_jrot_mul u_mul_q_imag (
+  ust_jev_mul u_mul_q_imag (
       .clk(clk),
       .a  (lane_cq_imag),
       .b  (lane_q_mul[UST_CWIDE_W-1:UST_WIDE_W]),

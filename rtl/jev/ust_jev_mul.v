@@ -1,4 +1,4 @@
-module ust_jang_mul (
+module ust_jev_mul (
     clk,
     a,
     b,
@@ -11,9 +11,8 @@ module ust_jang_mul (
   /* verilator lint_on UNUSEDPARAM */
 
   // The library multiplier with its partial products formed over two cycles (12 x 6 bits, then
-  // 12 x 12), because a 12 x 12 product from the register of a reciprocal square root, which
-  // drives three multipliers, misses the clock at the slow corner. The result equals that of
-  // ust_fp_mul, one cycle later.
+  // 12 x 12), because a 12 x 12 product from a register with a large fan-out misses the clock
+  // at the slow corner. The result equals that of ust_fp_mul, one cycle later.
   parameter OUT_EXP_W = UST_EXP_W;
 
   localparam SIGN_BIT = UST_WIDE_W - 1;
