@@ -16,6 +16,8 @@ FORMAL_TASKS := \
   ust_jdma_wlen:prove:induction \
   ust_jdma_wlen:beats:bounded-10 \
   ust_jdma_wlen:cover:cover \
+  ust_jseq:prove:induction \
+  ust_jseq:cover:cover \
   ust_ctl:prove:induction \
   ust_ctl:cover:cover \
   ust_dma_burst:safety:induction \
