@@ -14,7 +14,7 @@ FORMAL_TASKS := \
   ust_jctl:prove:induction \
   ust_jctl:cover:cover \
   ust_jdma_wlen:prove:induction \
-  ust_jdma_wlen:beats:bounded-10 \
+  ust_jdma_wlen:beats:induction \
   ust_jdma_wlen:cover:cover \
   ust_jseq:prove:induction \
   ust_jseq:cover:cover \

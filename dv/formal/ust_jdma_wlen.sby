@@ -6,8 +6,8 @@ cover
 [options]
 prove: mode prove
 prove: depth 4
-beats: mode bmc
-beats: depth 10
+beats: mode prove
+beats: depth 4
 cover: mode cover
 cover: depth 20
 

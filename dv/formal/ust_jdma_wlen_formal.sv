@@ -44,7 +44,6 @@ module ust_jdma_wlen_formal (
   reg [7:0] len_q;
   reg [4:0] shown;
   reg [4:0] b_owed;
-  reg [7:0] beats_owed;
   wire aw_new = aw_valid && !aw_hold_q;
   wire b_fire = b_valid && b_owed != 0;
 
@@ -64,13 +63,11 @@ module ust_jdma_wlen_formal (
       aw_new_q <= 1'b0;
       shown <= 0;
       b_owed <= 0;
-      beats_owed <= 0;
     end else begin
       aw_hold_q <= aw_valid && !aw_ready;
       aw_new_q <= aw_new;
       shown <= shown + aw_new - b_fire;
       b_owed <= b_owed + (w_fire && w_last) - b_fire;
-      beats_owed <= beats_owed + (aw_new ? aw_len[3:0] + 1'b1 : 0) - w_fire;
     end
     len_q <= aw_len;
   end
@@ -107,14 +104,34 @@ module ust_jdma_wlen_formal (
     end
   end
 
-  // W beats still owed by the open bursts
-  reg [7:0] open_beats;
+  // W beats still owed, per entry of the length FIFO, kept by a FIFO of the harness's own that
+  // retires a burst when its last owed beat is sent
+  reg [4:0] owed[0:OUT_MAX-1];
+  reg [2:0] owed_wr;
+  reg [2:0] owed_rd;
   integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_wr <= 0;
+      owed_rd <= 0;
+      for (i = 0; i < OUT_MAX; i = i + 1) owed[i] <= 0;
+    end else begin
+      if (w_fire) begin
+        owed[owed_rd] <= owed[owed_rd] - 1'b1;
+        if (owed[owed_rd] == 1) owed_rd <= owed_rd + 1'b1;
+      end
+      if (aw_new) begin
+        owed[owed_wr] <= aw_len[3:0] + 1'b1;
+        owed_wr <= owed_wr + 1'b1;
+      end
+    end
+  end
+
+  reg owed_none;
   always @(*) begin
-    open_beats = 0;
-    for (i = 0; i < OUT_MAX; i = i + 1)
-    if (i < dut.len_count) open_beats = open_beats + dut.len_entry[dut.len_rd+i[2:0]] + 1'b1;
-    if (dut.len_count != 0) open_beats = open_beats - dut.w_beat;
+    owed_none = 1'b1;
+    for (i = 0; i < OUT_MAX; i = i + 1) owed_none = owed_none && owed[i] == 0;
   end
 
   always @(posedge clk) begin
@@ -128,10 +145,10 @@ module ust_jdma_wlen_formal (
       a_w_open : assert (!aw_new_q || w_open);
 
 `ifdef FORMAL_BEATS
-      // no W beat beyond the beats of the addresses shown, and none owed once W is closed
-      a_beats : assert (!w_fire || beats_owed != 0);
-      a_idle_beats : assert (w_open || beats_owed == 0);
-      a_beats_sum : assert (beats_owed == open_beats);
+      // no W beat beyond the beats of the addresses shown, each sent for the oldest burst that
+      // still owes one, and none owed once W is closed
+      a_beats : assert (!w_fire || owed[owed_rd] != 0);
+      a_idle_beats : assert (w_open || owed_none);
 `endif
 
 `ifndef FORMAL_NO_HELPERS
@@ -150,6 +167,27 @@ module ust_jdma_wlen_formal (
 `endif
     end
   end
+
+`ifdef FORMAL_BEATS
+  // each entry owes its length less the beats sent, and a free entry owes none
+  genvar slot;
+  generate
+    for (slot = 0; slot < OUT_MAX; slot = slot + 1) begin : g_owed
+      wire [2:0] behind = slot - dut.len_rd;
+      wire live = behind < dut.len_count;
+      wire [4:0] left = dut.len_entry[slot] + 1'b1 - ((slot == dut.len_rd) ? dut.w_beat : 4'd0);
+      always @(posedge clk) begin
+        if (rst_n) a_h_owed_entry : assert (owed[slot] == (live ? left : 5'd0));
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_h_owed_ptrs : assert (owed_wr == dut.len_wr && owed_rd == dut.len_rd);
+    end
+  end
+`endif
 
   always @(posedge clk) begin
     if (rst_n) begin

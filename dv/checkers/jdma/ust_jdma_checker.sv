@@ -187,6 +187,8 @@ module ust_jdma_checker (
       |-> m_axi_wlast == (w_beat == len_model[len_rd]));
   a_w_not_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) aw_new |=> wlen_open);
+  a_w_owes_none :
+  assert property (@(posedge clk) disable iff (!rst_n) !wlen_open |-> len_count == 0);
 
   // commands one at a time; the column store is written only by a load
   logic cmd_open;
