@@ -229,8 +229,45 @@ input that breaks it, so the proof covers every input sequence that meets it.
        mask and data registers left unmatched
      - proved
 
+The engine's proved rows run ``dv/mutants/eqy_jev/ID.eqy`` through ``mutants.py --block jev
+prove ID`` in the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine row
+     - module
+     - assumption at its ports
+     - outputs compared
+     - result
+   * - 1
+     - ``ust_jang``, with the arithmetic blocks below it kept as black boxes
+     - none
+     - all, with ``jang_sig_col`` compared only with ``jang_sig_valid``, and the tag and valid
+       outputs from cycle 34 on
+     - proved
+   * - 4
+     - ``ust_jang_onep``, with the mantissa product kept as a black box
+     - a nonzero product of a and a positive b has an exponent sum of at least 207, so the shift
+       of the product is at most 63. ``ust_jang`` gives a = d_norm and b = 1/sqrt(e), with the
+       largest of d and the parts of gamma scaled to [1, 2) and e in [1, 36), so the bound holds
+       while d is at most 2^44 below the largest part of gamma. For a Gram entry the gap is at
+       most about 2^26, because a nonzero beta - alpha is at least one unit in the last place of
+       the smaller of alpha and beta, while ``|gamma| <= sqrt(alpha beta)`` within rounding
+       (read, not proved).
+     - all
+     - proved
+   * - 15
+     - ``ust_jrot_gram``, with its dot products, combines and rounding replaced on both sides by
+       stand-ins that keep their ports and latencies and pass on which input beats a result was
+       made from
+     - two-slice columns whose beats come in order, with gaps of at most 24 cycles
+     - results, with their valid
+     - not proved (open)
+
 Each proved job was also run on a copy made to fail (a mutant that changes a lane the mask writes,
-or a proof without the rule it rests on), and each of those runs reported the difference. The
+a proof without the rule it rests on, or for engine row 4 the bound lowered to 206), and each of
+those runs reported the difference. The
 row text in ``mutants.tsv`` names every such copy. Rows 5, 12 and 37 compare data only on the
 lanes that a mask writes, and that ``ust_mem`` writes a lane and ``ust_mac_power`` sums it only
 under its mask bit was read in the RTL, not proved. ``ust_ctl`` does present an L above L_max
@@ -251,8 +288,13 @@ and the completion FIFO, the register port and sequencer of ``ust_ctl`` (push re
 order of descriptors and completions) and the burst generator of ``ust_dma`` (burst shape,
 coverage of a command, progress under a fair memory) are proved by induction. The whole
 ``ust_dma`` is proved only to depths 21, 18 and 18 (reads, writes and both streams at once), and
-the slot ownership of ``ust_mac`` to depth 34. ``dv/formal/README.rst`` lists every property with
-its constraints, its planted faults and what the proofs leave out.
+the slot ownership of ``ust_mac`` to depth 34. For the engine, the queue and completion FIFO, the
+job sequencer of ``ust_jctl``, the W burst lengths of ``ust_jdma`` (one WLAST a burst, no W beat
+beyond the beats of the addresses shown and none owed once W is closed) and the sweep sequencer
+``ust_jseq`` (no read of a slice with a write in flight, no sweep pair issued without a rotation
+returned for it) are proved by induction, the sweep sequencer at a build of 8 columns.
+``dv/formal/README.rst`` lists every property with its constraints, its planted faults and what
+the proofs leave out.
 
 Planted checker faults
 ----------------------
