@@ -5,6 +5,7 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_NAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/ust_pnr.sdc
+export PNR_LATENCY_MIN PNR_LATENCY_MAX
 
 # RAM macros that the wrappers can instantiate
 PNR_MACROS = $(basename $(shell cat $(PNR_ROOT)/rtl/ram/sim/sim.f))

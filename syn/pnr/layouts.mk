@@ -1,5 +1,6 @@
 # what is laid out, each with its top, file list, core utilization and gate-level test, and what is
-# only synthesized and run at gate level
+# only synthesized and run at gate level; PNR_LATENCY_MIN_ and PNR_LATENCY_MAX_ give the source
+# latency in ps of the clock that times an entry's ports, zero unless set
 
 PNR_LAYOUTS := pwr ctl dma mac mem user chol mac-large mem-large user-large chol-large
 PNR_NETLISTS := top
@@ -62,24 +63,34 @@ PNR_LIST_mac-large := rtl/ust_large.f
 PNR_UTILIZATION_mac-large := 50
 PNR_TEST_mac-large := $(PNR_TEST_mac)
 PNR_CONTROL_mac-large := $(PNR_CONTROL_mac)
+PNR_LATENCY_MIN_mac-large := 575
+PNR_LATENCY_MAX_mac-large := 589
 
 PNR_TOP_mem-large := ust_mem
 PNR_LIST_mem-large := rtl/ust_large.f
 PNR_UTILIZATION_mem-large := 40
 PNR_TEST_mem-large := $(PNR_TEST_mem)
 PNR_CONTROL_mem-large :=
+PNR_LATENCY_MIN_mem-large := 540
+PNR_LATENCY_MAX_mem-large := 915
 
 PNR_TOP_user-large := ust_user
 PNR_LIST_user-large := rtl/ust_large.f
 PNR_UTILIZATION_user-large := 50
 PNR_TEST_user-large := $(PNR_TEST_user)
 PNR_CONTROL_user-large := $(PNR_CONTROL_user)
+# not yet measured on this entry, so the range of mac-large, the nearest tree of standard cells only
+PNR_LATENCY_MIN_user-large := 575
+PNR_LATENCY_MAX_user-large := 589
 
 PNR_TOP_chol-large := ust_chol
 PNR_LIST_chol-large := rtl/ust_large.f
 PNR_UTILIZATION_chol-large := 40
 PNR_TEST_chol-large := $(PNR_TEST_chol)
 PNR_CONTROL_chol-large := $(PNR_CONTROL_chol)
+# not yet measured on this entry, so the range of mem-large, the nearest tree among macros
+PNR_LATENCY_MIN_chol-large := 540
+PNR_LATENCY_MAX_chol-large := 915
 
 # the whole small build, synthesized and run at gate level but not laid out; the test takes the
 # top-level testbench from dv/top

@@ -1,11 +1,33 @@
 create_clock -name clk -period 2500 [get_ports clk]
 
+# A unit laid out alone is timed at its ports against a virtual clock whose source latency stands
+# for the clock arrival at the register on the far side of each port in the assembled chip. Without
+# it every port is timed from the ideal edge while the unit's own registers are clocked late, and
+# hold repair at the inputs of a deep clock tree overruns the cycle. An entry that sets no latency
+# keeps its ports on clk.
+proc port_latency {name} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return 0
+}
+set latency_min [port_latency PNR_LATENCY_MIN]
+set latency_max [port_latency PNR_LATENCY_MAX]
+if {$latency_min == 0 && $latency_max == 0} {
+  set port_clock clk
+} else {
+  create_clock -name clk_ports -period 2500
+  set_clock_latency -source -min $latency_min [get_clocks clk_ports]
+  set_clock_latency -source -max $latency_max [get_clocks clk_ports]
+  set port_clock clk_ports
+}
+
 # every port but the clock, fast and slow arrival
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max 500 $inputs
-set_input_delay -clock clk -min 50 $inputs
-set_output_delay -clock clk -max 500 [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+set_input_delay -clock $port_clock -max 500 $inputs
+set_input_delay -clock $port_clock -min 50 $inputs
+set_output_delay -clock $port_clock -max 500 [all_outputs]
+set_output_delay -clock $port_clock -min 0 [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]
