@@ -7,11 +7,14 @@ include syn/pnr/layouts.mk
 PNR_DIR ?= $(ROOT)/build/pnr
 PNR_THREADS ?= 4
 PNR_EQ_BUDGET ?= 1800
+# memory budget of the equivalence checker in GB, none unless set
+PNR_EQ_MEMORY ?=
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/pnr/config.mk \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) PNR_ROOT=$(ROOT) \
   WORK_HOME=$(PNR_DIR)/$(1) PNR_NAME=$(1) PNR_TOP=$(PNR_TOP_$(1)) \
   PNR_NETLIST=$(PNR_DIR)/$(1)/synth/$(PNR_TOP_$(1)).v \
-  PNR_UTILIZATION=$(PNR_UTILIZATION_$(1)) PNR_DENSITY=$(PNR_DENSITY)
+  PNR_UTILIZATION=$(PNR_UTILIZATION_$(1)) PNR_DENSITY=$(PNR_DENSITY) \
+  PNR_LATENCY_MIN=$(PNR_LATENCY_MIN_$(1)) PNR_LATENCY_MAX=$(PNR_LATENCY_MAX_$(1))
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 PNR_MACRO_MODELS = $(wildcard $(ROOT)/rtl/ram/sim/*.v)
@@ -95,6 +98,7 @@ $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%:
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
+	  $(if $(PNR_EQ_MEMORY),echo "budget_rss_gb: $(PNR_EQ_MEMORY)";) \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; } > $(PNR_DIR)/$*/eq/job.yaml
 	$(call pnr_step,$*,equivalence,cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml > run.log 2>&1; \
