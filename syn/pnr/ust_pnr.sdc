@@ -1,10 +1,9 @@
 create_clock -name clk -period 2500 [get_ports clk]
 
-# A unit laid out alone is timed at its ports against a virtual clock whose source latency stands
-# for the clock arrival at the register on the far side of each port in the assembled chip. Without
-# it every port is timed from the ideal edge while the unit's own registers are clocked late, and
-# hold repair at the inputs of a deep clock tree overruns the cycle. An entry that sets no latency
-# keeps its ports on clk.
+# port clock of an entry laid out alone: a virtual clock whose source latency stands for the
+# clock arrival at the register beyond each port in the assembled chip, because timing the ports
+# from the ideal edge asks a deep clock tree for input hold padding that overruns the cycle. the
+# latency is set with -source, which the router keeps once the clock tree is built
 proc port_latency {name} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
     return $::env($name)
