@@ -88,9 +88,8 @@ PNR_LIST_chol-large := rtl/ust_large.f
 PNR_UTILIZATION_chol-large := 40
 PNR_TEST_chol-large := $(PNR_TEST_chol)
 PNR_CONTROL_chol-large := $(PNR_CONTROL_chol)
-# not yet measured on this entry, so the range of mem-large, the nearest tree among macros
-PNR_LATENCY_MIN_chol-large := 540
-PNR_LATENCY_MAX_chol-large := 915
+PNR_LATENCY_MIN_chol-large := 572
+PNR_LATENCY_MAX_chol-large := 595
 
 # the whole small build, synthesized and run at gate level but not laid out; the test takes the
 # top-level testbench from dv/top
