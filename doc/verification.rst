@@ -1431,4 +1431,5 @@ the engine's mutant runs (2,426 s, 1,050 s of it one run of ``test-jev`` on muta
 ``test-top-verilator`` (1,943 s, of which 1,375 s went to compiling its model from the shared
 pool of jobs), ``test-top`` (1,278 s), ``test-jrot-order`` (1,165 s), ``test-jev`` (1,060 s) and
 the coverage run of the sweep core (970 s). Its jobs took about 22,300 s in all, so on that host
-the run could not have ended much before 2,800 s in any order.
+the run could not have ended much before 2,800 s in any order. With the long modules in parts, ``.ci/run`` took 2,854 s
+on d69071b beside other runs and 2,161 s on e679695 with the host nearly to itself.
