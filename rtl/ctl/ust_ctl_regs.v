@@ -120,6 +120,7 @@ module ust_ctl_regs (
   reg ctrl_enable;
   reg irq_en;
   reg irq_status;
+  reg irq_q;
   reg [1:0] error_bits;
 
   // ports stay closed until the first edge after reset
@@ -186,6 +187,10 @@ module ust_ctl_regs (
   wire irq_status_next = (irq_status & ~irq_clear) | seq_comp_push;
   wire [1:0] error_next = (error_bits & ~error_clear) | error_set;
 
+  // irq leaves a flop, loaded from the next values of both bits, so that a write of IRQ_EN in
+  // the cycle of a completion can never pass a pulse through the skew of two registers
+  wire irq_en_next = irq_en_write ? w_data_q[0] : irq_en;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_full <= 1'b0;
@@ -195,6 +200,7 @@ module ust_ctl_regs (
       ctrl_enable <= 1'b0;
       irq_en <= 1'b0;
       irq_status <= 1'b0;
+      irq_q <= 1'b0;
       error_bits <= 2'b00;
     end else begin
       if (aw_fire) aw_full <= 1'b1;
@@ -211,14 +217,15 @@ module ust_ctl_regs (
       end
 
       if (ctrl_write) ctrl_enable <= w_data_q[0];
-      if (irq_en_write) irq_en <= w_data_q[0];
+      irq_en <= irq_en_next;
       irq_status <= irq_status_next;
+      irq_q <= irq_status_next & irq_en_next;
       error_bits <= error_next;
     end
   end
 
   assign reg_enable = ctrl_enable;
-  assign irq = irq_status & irq_en;
+  assign irq = irq_q;
 
   // read channel, one transaction at a time
   assign s_axil_arready = regs_live & ~ar_full & ~rvalid_q;

@@ -330,7 +330,8 @@ module ust_jctl_seq (
           if (job_reason != {REASON_W{1'b0}}) begin
             rec_code   <= UST_ST_REJECTED;
             rec_reason <= job_reason;
-            if (job_reason == UST_JRJ_REC_ADDR) begin
+            // a lower reason may hide a misaligned record address, so the address decides
+            if (|job_rec_addr[ALIGN_W-1:0]) begin
               seq_state <= ST_RETIRE;
             end else begin
               seq_state <= ST_REC;
