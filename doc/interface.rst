@@ -192,7 +192,9 @@ SLVERR and change nothing. Writes to read-only registers are ignored and answer 
      - [0] a push was refused because the queue was full. [1] a push was refused because its
        address was misaligned. A push that is both sets both bits.
 
-``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_EN`` are both set.
+``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of ``IRQ_EN`` are both set. It
+comes straight from a register loaded with the next values of both, so it changes only at a clock
+edge and never pulses when a write of ``IRQ_EN`` meets a completion.
 
 The register port takes one write and one read at a time, and AW and W may arrive in either order
 or together. A write acts in the cycle after the later of its AW and W handshakes, and a read in
@@ -598,6 +600,21 @@ substitution. Every stored row and every result stays in the wide format. Elimin
 works over the whole wide range of A, and the intermediate products conj(a_ki) a_kj may lie far
 outside it.
 
+Sums of squares and the scalars formed from them are held in the extended format too. The power
+of V that the array sums as V is written, and the solver's ||Y||_F^2, ||X||_F^2, ||D||_F^2 and
+tr(B), square wide or fp24 values, whose exponents can span twice the wide range. Each square and
+each sum is rounded by the rules above at the extended exponent range, so none of them flushes or
+saturates. The bounds of the search, p = ||Y||_F^2 - mu ||X||_F^2, the comparisons of p with P
+and of ||Y||_F^2 with 2^16 P, and the scale factor sqrt(P / p) are computed at the same range from
+these sums and from P, mu and the diagonal of B. Only mu_lo, mu_hi and the scale factor are
+rounded to the wide format. For the infeasibility rule of the search, a norm or p counts as
+saturated when its value is above the largest finite wide value.
+
+A scale factor f outside the wide range (below 2^-126, or 2^128 and above) is applied in two
+passes over V, first by 2^e and then by f 2^-e, where e is half the unbiased binary exponent of f
+rounded toward zero. Both factors are wide values. The first pass is exact except that parts
+below 2^-126 flush to zero, and only the second rounds.
+
 Algorithm
 ---------
 
@@ -610,7 +627,8 @@ Start
 For a matched-filter start, column q of V_k (q < d_k) is the conjugate of row q of H_k, and V is
 then scaled to power P. For a warm start V is read from memory and scaled down to P only if its
 power exceeds P. Scaling multiplies every element by sqrt(P / p), where p is the power of V as
-held in fp24. This start V is V_1.
+held in fp24, summed and applied as the extended format allows (Number formats). This start V is
+V_1.
 
 Iteration i
 ~~~~~~~~~~~
@@ -654,8 +672,9 @@ Multiplier search
 
 A probe is infeasible when any pivot of A is at or below 2^-14 of that row's diagonal of A before
 elimination, when its factorization, forward or back substitution produces a saturated value
-anywhere (an element of a row, a pivot, a reciprocal, an element of Y or X, or a norm), whether
-or not that value reaches X, when p saturates, or when ||Y||_F^2 > 2^16 P. Nothing else makes a
+anywhere (an element of a row, a pivot, a reciprocal, an element of Y or X, or a norm above the
+largest finite wide value), whether or not that value reaches X, when p is above that value, or
+when ||Y||_F^2 > 2^16 P. Nothing else makes a
 probe infeasible.
 
 Layer l is absent from a search when its diagonal B_ll is zero (exponent field 0). For every
