@@ -89,6 +89,7 @@ at most 16 beats long, never crossing a 4 KB boundary, all with ID 0, ``axcache`
 defines below, so no other byte is ever written, and a byte whose strobe is off is driven as
 zero. The bursts are grouped into the memory commands listed under the order of memory accesses,
 and an SLVERR or DECERR response on any beat of a command counts as an error of that command.
+A command that receives an error response still issues every burst and takes every response.
 
 Reset
 -----
@@ -115,7 +116,7 @@ an unaligned address reaches the register of its word. Writes with a partial ``w
 the enabled bytes. A write of ``PUSH`` takes the bytes whose strobe is off as zero, and one with no
 strobe at all does nothing and answers OKAY. Reads and writes of addresses not listed answer
 SLVERR and change nothing. Writes to read-only registers are ignored and answer OKAY. A read of
-``PUSH`` returns zero.
+``PUSH`` returns zero. Bits outside the listed fields read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -386,7 +387,8 @@ part becomes round-to-nearest-even(x 2^(15 - e)), saturated to -32768 to 32767.
 Result record
 ~~~~~~~~~~~~~
 
-The record is 64 bytes at the record address and is always written whole.
+The record is 64 bytes at the record address and is always written whole. Bits outside the
+listed fields read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -466,7 +468,8 @@ Errors
      - the record is still written, with mu, n and the WSR values of the job
      - WRITE_ERROR
    * - error response on the record write
-     - the completion carries the status with reason 0 and the job's status bits
+     - the completion carries the status with reason 0 and the job's status bits, for every job, a
+       REJECTED or READ_ERROR one included
      - WRITE_ERROR
 
 The next job is never disturbed by an error of the one before.
@@ -492,11 +495,12 @@ The master reads and writes memory in five kinds of command, each made of one or
    * - record write
      - the 64 bytes at the record address
 
-Every command is split into bursts of at most 16 beats, and a burst also ends at a 4 KB
-boundary. The reads run in a read stream and the writes in a write stream, and the two streams
-are independent. Each stream runs one command at a time, issues up to 8 bursts before their data
-and responses return, and starts a command only after every R beat or B response of the one
-before it has been received. The following order holds at the AXI port:
+The master issues the bursts of each command in address order and ends a burst only at 16
+beats, at a 4 KB boundary, after the exponent beat of a V store, or at the end of the command.
+The reads run in a read stream and the writes in a write stream, and the two streams are
+independent. Each stream runs one command at a time, issues the next burst of its command while
+fewer than 8 are outstanding, and starts a command only after every R beat or B response of the
+one before it has been received. The following order holds at the AXI port:
 
 - Reads are made in job order. For each job the descriptor is read first, then H (unless the job
   is rejected or its descriptor read fails), then the warm-start V (warm start only, after an H
@@ -790,8 +794,8 @@ exactly in the term dG dG^H. In a probe, X is the solution, V = G^H X, and A = B
    * - p at or below P, in probe 0 and every probe of a round
      - p against P
      - 2 ||V||_F m + m^2, where m = e(X) + s e'(V) and s is the largest sqrt(lambda) /
-       (lambda + mu) over the eigenvalues lambda of B, a negative one taken as zero (s is
-       unbounded when lambda + mu = 0 for any of them)
+       (lambda + mu) over the eigenvalues lambda of B restricted to the present layers, a
+       negative one taken as zero (s is unbounded when lambda + mu = 0 for any of them)
    * - non-monotone guard
      - WSR_i - WSR_(i-1) (1 - 2^-10) against zero
      - 0.01 max(WSR_(i-1), WSR_i), the tolerance of WSR
@@ -862,7 +866,8 @@ and data 32, and the AXI4 master ``m_axi_*`` with address 32, data 256 and id 4)
 follows the precoder's rules: INCR bursts of full data width (``axsize`` = 5), at most 16 beats,
 never crossing a 4 KB boundary, ID 0, ``axcache`` = 0011, ``axprot`` = 000, ``axlock`` = 0, write
 strobes set for exactly the bytes defined below, and bytes whose strobe is off driven as zero. An
-SLVERR or DECERR response on any beat of a command counts as an error of that command.
+SLVERR or DECERR response on any beat of a command counts as an error of that command, which
+still runs to its end (Ports).
 
 Reset of the engine is the precoder's reset rule word for word: while ``rst_n`` is low every
 ready and valid signal of both ports is held low and ``irq`` is low, reset is released inside the
@@ -1068,8 +1073,8 @@ Engine record and status
    * - 8 to 15
      - zero
 
-A job that never computes (REJECTED or READ_ERROR) has a record whose words 2 to 15 are zero and
-whose status bits 16 to 19 are clear.
+Bits outside the listed fields read as zero. A job that never computes (REJECTED or READ_ERROR)
+has a record whose words 2 to 15 are zero and whose status bits 16 to 19 are clear.
 
 .. list-table::
    :header-rows: 1
@@ -1117,7 +1122,8 @@ Every job that computes has exactly one of CONVERGED and NOT_CONVERGED set.
      - the remaining stores and the record are still written, with every field of the job
      - WRITE_ERROR
    * - error response on the record write
-     - the completion carries WRITE_ERROR with reason 0 and the job's status bits
+     - the completion carries WRITE_ERROR with reason 0 and the job's status bits, for every job,
+       a REJECTED or READ_ERROR one included
      - WRITE_ERROR
 
 Engine memory access order
@@ -1125,12 +1131,13 @@ Engine memory access order
 
 The engine reads and writes memory in five commands per job, run one at a time in this order:
 descriptor read (64 bytes), R read, eigenvector store (one beat holding the column exponents, or
-two when B_out is above 32, then the elements from offset 64), eigenvalue store, record write. A
-command is left out where the outcomes above say so. Each command is split into bursts of at most
-16 beats that also end at a 4 KB boundary, issues up to 8 bursts before their data or responses
-return, and starts only after every R beat or B response of the command before it has been
-received. The next job's descriptor read is issued only after the completion of the job before it
-is in the FIFO.
+two when B_out is above 32 as a burst of their own, then the elements from offset 64), eigenvalue
+store, record write. A command is left out where the outcomes above say so. The engine issues the
+bursts of each command in address order and ends a burst only at 16 beats, at a 4 KB boundary,
+after the exponent beats of the eigenvector store, or at the end of the command. It issues the
+next burst of its command while fewer than 8 are outstanding, and starts a command only after
+every R beat or B response of the command before it has been received. The next job's descriptor
+read is issued only after the completion of the job before it is in the FIFO.
 
 Loading R
 ~~~~~~~~~
@@ -1236,6 +1243,9 @@ scipy.linalg.eigh of the loaded A in float64, every job meets these bounds:
   E^H E - I within 2^-11,
 - tr(E^H A E) at least (1 - 2^-12) times the sum of the B_out largest eigenvalues from eigh,
 - CONVERGED set.
+
+For an indefinite or non-Hermitian R no bound is promised on the singular values and vectors
+that the engine returns.
 
 Engine performance
 ~~~~~~~~~~~~~~~~~~
