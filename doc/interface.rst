@@ -751,6 +751,10 @@ column. A column that holds 1% of the power has a norm of 0.1 ||V_model||_F, so 
 that is not within 8.9% of it, or when it is scaled by a factor outside 0.91 to 1.09, although
 the whole-matrix rule alone would let a scale error of up to 50% through.
 
+When probe 0 of an iteration fails a pivot test and B has an eigenvalue at or below 2^-20 of its
+largest, mu, V and the WSR values from that iteration on are not compared with the model. The
+invariants and the stop rules on the block's own rates still hold.
+
 Open decisions
 ~~~~~~~~~~~~~~
 

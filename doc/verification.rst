@@ -1007,8 +1007,9 @@ nothing to the coverage figures.
    * - 14
      - ``test_review.test_case14_identical_single_antenna``, ``test_pwr.test_identical_channels``,
        ``test_pwr.test_search_fail``
-     - top-level job and unit rules. Probe 0 fails its pivot test in every iteration, and p is
-       within its rounding margin of P over most of each search, so mu is compared through p.
+     - top-level job and unit rules. Probe 0 fails its pivot test in every iteration with B
+       singular up to rounding, so the tolerances hold mu, V and the WSR only to the invariants
+       and the stop rules. The checker still compares them with the model, mu through p.
    * - 15
      - ``test_review.test_case15_equal_rows``, ``test_user.test_aligned_rows``
      - top-level job and unit rule. The top-level job is an expected failure. V and the WSR
