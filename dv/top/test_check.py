@@ -100,6 +100,24 @@ def test_each_fault_is_caught(good):
         assert check_job(res, obs, strict_bits=um.BIT_SEARCH_FAIL), f"fault {i} not caught"
 
 
+def test_mu_left_out(good):
+    _, res = good
+    obs = observed_from(res)
+    obs.record[2] = bf.wide_bits(res.mu * 1.06)
+    assert check_job(res, obs)
+    assert check_job(res, obs, compare_mu=False) == []
+
+    # the rest is still compared
+    wsr = observed_from(res)
+    wsr.record[2] = obs.record[2]
+    wsr.record[4] = bf.wide_bits(bf.wide_value(wsr.record[4]) * 1.02)
+    v = res.v_emitted()
+    v[:, 0] = np.roll(v[:, 0], 1)
+    obs.v_image = bf.matrix_image(v.T)
+    for fault in (wsr, obs):
+        assert check_job(res, fault, compare_mu=False)
+
+
 def test_low_power_with_positive_mu_is_caught(good):
     _, res = good
     assert res.mu > 0.0

@@ -26,6 +26,7 @@ class Bench(RegisterPort):
         self.build = um.LARGE if width == 256 else um.SMALL
         self.axi_bytes = width // 8
         self.violations = []
+        self.observed = []
         self.next_slot = 0
         self.axil = None
         self.ram = None
@@ -160,11 +161,14 @@ class Bench(RegisterPort):
             cycles.append(cycle)
         return cycles
 
-    # collects and checks the completions of jobs already pushed; returns the failures
-    async def finish(self, jobs, expected, pushed, strict_bits=None, spans=None, limit=JOB_WATCHDOG):
+    # Collects and checks the completions of jobs already pushed, and returns the failures. Each
+    # job's model run and observation are kept in observed for a further check by the test.
+    async def finish(self, jobs, expected, pushed, strict_bits=None, spans=None, limit=JOB_WATCHDOG,
+                     compare_mu=True):
         strict_bits = strict_bits or [0] * len(jobs)
         spans = spans or [self.slot_range(job) for job in jobs]
         got = await self.collect(len(jobs), limit)
+        self.observed = []
         failures = []
         if len(got) != len(jobs):
             failures.append(f"{len(got)} completions for {len(jobs)} jobs")
@@ -177,7 +181,8 @@ class Bench(RegisterPort):
             obs = self.observe(job, exp, (tag, status), spans[idx])
             if exp.code == um.ST_OK:
                 self.log.info("    %s", compare_line(exp, obs))
-            errors = check_job(exp, obs, strict)
+            self.observed.append((exp, obs))
+            errors = check_job(exp, obs, strict, compare_mu=compare_mu)
             if exp.open_decisions:
                 self.log.info("    %d open decisions in the model's run", len(exp.open_decisions))
             for decision in obs.branch:
@@ -190,8 +195,9 @@ class Bench(RegisterPort):
         return failures
 
     # loads, pushes and checks a batch of jobs, each in its own 64 KB slot
-    async def run_jobs(self, jobs, strict_bits=None, limit=JOB_WATCHDOG):
+    async def run_jobs(self, jobs, strict_bits=None, limit=JOB_WATCHDOG, compare_mu=True):
         self.ram.written.clear()
         expected = [self.load(job) for job in jobs]
         pushed = await self.push_all(jobs)
-        return await self.finish(jobs, expected, pushed, strict_bits, limit=limit * len(jobs))
+        return await self.finish(jobs, expected, pushed, strict_bits, limit=limit * len(jobs),
+                                 compare_mu=compare_mu)

@@ -54,11 +54,12 @@ def rel_err(a, b):
 # strict_bits names the bits of NUMERIC, MU0_INFEASIBLE and SEARCH_FAIL that a directed
 # case targets, which are then compared exactly. When the model's own run does not match, the
 # branches of its open decisions are tried, best first, and the matched one is left in obs.branch.
-def check_job(expected, obs, strict_bits=0, branch_limit=BRANCH_LIMIT):
+# With compare_mu false the reported mu is left out of every comparison and the rest is checked.
+def check_job(expected, obs, strict_bits=0, branch_limit=BRANCH_LIMIT, compare_mu=True):
     errors, seen = exact_checks(expected, obs)
     if errors or seen is None:
         return errors
-    errors = branch_checks(expected, obs, seen, strict_bits)
+    errors = branch_checks(expected, obs, seen, strict_bits, compare_mu)
     if not errors or expected.rerun is None or not expected.open_decisions:
         return errors
 
@@ -80,7 +81,7 @@ def check_job(expected, obs, strict_bits=0, branch_limit=BRANCH_LIMIT):
                 break
             branch = parent.rerun(parent.flips | {decision.key})
             runs += 1
-            branch_errors = branch_checks(branch, obs, seen, strict_bits)
+            branch_errors = branch_checks(branch, obs, seen, strict_bits, compare_mu)
             if not branch_errors:
                 obs.branch = [d for d in branch.open_decisions if d.key in branch.flips]
                 return []
@@ -174,7 +175,7 @@ def exact_checks(expected, obs):
 
 
 # stop, n, WSR, mu and the emitted V against one branch of the model
-def branch_checks(expected, obs, seen, strict_bits):
+def branch_checks(expected, obs, seen, strict_bits, compare_mu=True):
     errors = []
     status, n, mu_obs, wsr_obs, v_obs = seen["status"], seen["n"], seen["mu"], seen["wsr"], seen["v"]
     stop, _ = stop_of(status)
@@ -196,7 +197,7 @@ def branch_checks(expected, obs, seen, strict_bits):
 
     if emit is not None and emit <= len(expected.v_history):
         mu_want = expected.mus[emit - 1]
-        if not (mu_obs == 0.0 and mu_want == 0.0) and rel_err(mu_obs, mu_want) > MU_TOL:
+        if compare_mu and not (mu_obs == 0.0 and mu_want == 0.0) and rel_err(mu_obs, mu_want) > MU_TOL:
             if not power_flat(expected, emit, mu_obs, mu_want):
                 errors.append(f"mu = {mu_obs:.6g}, model {mu_want:.6g} (V_{emit})")
         v_want = expected.v_history[emit - 1]
