@@ -15,6 +15,7 @@ from port_bench import (
     REG_PUSH, REG_QLEVEL, REG_STATUS, bit, value_of,
 )
 from ust_bench import Bench, ID_VALUE
+from ust_check import check_job
 
 LATENCY_TARGET = 32_000
 UTIL_TARGET = 0.75
@@ -335,18 +336,38 @@ async def test_case14_identical_single_antenna(dut):
     bench.assert_clean()
 
 
-# expected to fail: with W_22 at 2^24 the first row of T_k, (z_1 - c z_2)^H, cancels in the wide
-# format, so the block's B_00 and mu_lo = 2^-14 B_00 fall far below the float64 model's and its
-# reported mu lies under every branch's, although V and the WSR match a branch
-@cocotb.test(expect_fail=True)
+def equal_rows_job(bench):
+    rng = np.random.default_rng(15)
+    row = uj.cgauss(rng, (1, 64))
+    return exact_job(bench, 15, 64, [(2, 2)], np.vstack([row, row]), 1.0, [10.0**-5.4])
+
+
+# every check but mu, which test_case15_mu compares
+@cocotb.test()
 async def test_case15_equal_rows(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    rng = np.random.default_rng(15)
-    row = uj.cgauss(rng, (1, 64))
-    job = exact_job(bench, 15, 64, [(2, 2)], np.vstack([row, row]), 1.0, [10.0**-5.4])
-    report(await bench.run_jobs([job]))
+    report(await bench.run_jobs([equal_rows_job(bench)], compare_mu=False))
     bench.assert_clean()
+
+
+# Expected to fail: B is singular up to rounding, so mu follows the rounding. The block's mu lies
+# below 2^-14 of the model's B_00, where the model's probe fails its pivot test, so neither the 5%
+# rule nor the flat-p rule takes it. The rest of the job must pass first, and a miss there is
+# raised as an error so that it cannot count as the expected failure.
+@cocotb.test(expect_fail=True)
+async def test_case15_mu(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    try:
+        failures = await bench.run_jobs([equal_rows_job(bench)], compare_mu=False)
+        report(failures)
+        bench.assert_clean()
+    except AssertionError as error:
+        raise RuntimeError(f"the job fails a check other than mu\n{error}") from None
+    (expected, obs), = bench.observed
+    errors = check_job(expected, obs)
+    assert not errors, "with mu compared, no branch of the model that was tried matches:\n" + "\n".join(errors)
 
 
 @cocotb.test()
