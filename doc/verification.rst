@@ -1010,11 +1010,11 @@ nothing to the coverage figures.
      - top-level job and unit rules. Probe 0 fails its pivot test in every iteration, and p is
        within its rounding margin of P over most of each search, so mu is compared through p.
    * - 15
-     - ``test_review.test_case15_equal_rows``, ``test_user.test_aligned_rows``
-     - top-level job and unit rule. The top-level job is an expected failure. V and the WSR
-       match a branch of the model, but the first row of T_k cancels in the wide format once
-       W_22 reaches 2^24, so the block's B_00, and with it mu_lo and the reported mu, fall far
-       below those of every branch.
+     - ``test_review.test_case15_equal_rows``, ``test_review.test_case15_mu``,
+       ``test_user.test_aligned_rows``
+     - top-level job and unit rule. ``test_case15_equal_rows`` checks the job without its mu and
+       must pass. ``test_case15_mu`` compares that mu alone and is an expected failure (see the
+       README's known issues).
 
 Release 1.0
 -----------
