@@ -28,6 +28,16 @@ def round_sig(x, bits):
     return y
 
 
+# the extended format of the solver and the sums of squares: 24 significant bits, flushed below
+# 2^-510 and saturated at 2^512
+def extended(x):
+    x = np.asarray(x, dtype=np.float64)
+    mant, expo = np.frexp(x)
+    y = np.ldexp(np.rint(mant * 2.0**WIDE_BITS) / 2.0**WIDE_BITS, expo)
+    y = np.where(np.abs(y) < 2.0**-510, 0.0, y)
+    return np.where(np.abs(y) >= 2.0**512, np.copysign(np.inf, x), y)
+
+
 def round_cplx(z, bits):
     z = np.asarray(z, dtype=np.complex128)
     return round_sig(z.real, bits) + 1j * round_sig(z.imag, bits)

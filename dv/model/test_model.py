@@ -259,6 +259,33 @@ def test_search_fail_when_final_probe_infeasible():
     assert found.mu_hi == um.f32_value(um.f32_bits(max(2.0 / 0.4, 2.0**-13)))
 
 
+
+# Scaling B by 2^80 and P by 2^-80 scales mu_lo, mu_hi, mu and every probe's p by 2^80 and
+# ||X||_F^2 by 2^-160, far below the wide range, so the bracket must not change shape.
+def test_search_norms_below_the_wide_range():
+    rng = np.random.default_rng(23)
+    job = uj.random_job(rng, 8, [(2, 1), (2, 2)], snr_db=12.0)
+    fac = factors_of(job, start_v(job))
+    low = um.search(fac.b, fac.d, job.power, 3)
+    high = um.search(fac.b * 2.0**80, fac.d, job.power * 2.0**-80, 3)
+    assert low.probes[0].feasible and low.mu_lo > 0.0 and low.mu_lo < low.mu_hi
+    assert high.probes[0].x2 < 2.0**-126
+    assert high.mu_lo == low.mu_lo * 2.0**80 and high.mu_hi == low.mu_hi * 2.0**80
+    assert high.mu == low.mu * 2.0**80 and len(high.probes) == len(low.probes)
+    for a, b in zip(low.probes, high.probes):
+        assert a.feasible == b.feasible and abs(b.p * 2.0**80 - a.p) <= 1e-12 * a.p
+    assert np.allclose(high.x * 2.0**80, low.x, rtol=1e-12, atol=0.0)
+
+
+# ||X||_F^2 = 1 / b^2 for B = b and D = 1: feasible up to the largest wide value and not above it
+def test_probe_norm_at_the_top_of_the_wide_range():
+    d_mat = np.eye(1, dtype=np.complex128)
+    for ratio, feasible in ((0.99, True), (1.01, False)):
+        b_mat = np.eye(1, dtype=np.complex128) / np.sqrt(ratio * bf.WIDE_MAX)
+        pr = um.probe(b_mat, d_mat, 0.0, 1e300)
+        assert pr.feasible == feasible and (feasible or pr.cause == "saturation")
+
+
 # jobs
 
 def check_invariants(res):
@@ -338,6 +365,49 @@ def test_matched_filter_start():
     assert res.n == 1 and res.emit == 2
 
 
+
+# seed 27 has a part whose fp24 rounding differs between the rounded factor and the float64 one
+def test_scale_factor_rounded_to_wide():
+    rng = np.random.default_rng(27)
+    v = bf.fp24(uj.cgauss(rng, (16, 4)))
+    exact = np.sqrt(3.0 / um.power(v))
+    factor = float(bf.wide(exact))
+    assert np.array_equal(um.scale_to(v, 3.0), bf.fp24(v * factor))
+    assert not np.array_equal(bf.fp24(v * factor), bf.fp24(v * exact))
+
+
+# 2^-171 and 2^159 lie outside the wide range and are applied as 2^-85 then 2^-86, and as 2^79
+# then 2^80
+@pytest.mark.parametrize("part,budget,result", [(2.0**120, 2.0**-100, 2.0**-51), (2.0**-110, 2.0**100, 2.0**49)])
+def test_scale_factor_outside_the_wide_range(part, budget, result):
+    v = np.full((4, 1), part, dtype=np.complex128)
+    assert np.array_equal(um.scale_to(v, budget), np.full((4, 1), result))
+    rng = np.random.default_rng(25)
+    v = bf.fp24(uj.cgauss(rng, (6, 2)) * part)
+    scaled = um.scale_to(v, budget)
+    assert np.array_equal(scaled, bf.fp24(scaled))
+    assert np.allclose(scaled, v * np.sqrt(budget / um.power(v)), rtol=2.0**-15, atol=0.0)
+    assert abs(um.power(scaled) / budget - 1.0) <= 2.0**-14
+
+
+# a warm V of power near 2^244 against P = 2^-100, and a matched filter of power near 2^-217
+# against P = 2^100
+def test_start_scaled_outside_the_wide_range():
+    rng = np.random.default_rng(26)
+    job = uj.random_job(rng, 6, [(2, 1), (1, 1)], power=2.0**-100, iters=1, warm=True)
+    job.v_warm = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (2, 6)) * 2.0**120), 2, 6).T
+    res = model_of(job)
+    assert um.power(job.v_warm) > 2.0**240
+    assert abs(um.power(res.v_history[0]) / job.power - 1.0) <= 2.0**-14
+    job = uj.random_job(rng, 6, [(2, 1), (1, 1)], power=2.0**100, iters=1)
+    job.h = bf.image_matrix(bf.matrix_image(job.h * 2.0**-110), 3, 6)
+    res = model_of(job)
+    v1 = res.v_history[0]
+    mf = um.matched_filter(job.h, job.users)
+    assert um.power(mf) < 2.0**-200
+    assert np.allclose(v1, mf * np.sqrt(job.power / um.power(mf)), rtol=2.0**-15, atol=0.0)
+
+
 # stopping rules
 
 def guard_job(seed):
@@ -366,6 +436,19 @@ def test_convergence_threshold_stops():
     job = uj.random_job(rng, 8, [(2, 1), (2, 1), (2, 1)], snr_db=10.0, iters=8, threshold=0.0)
     res = model_of(job)
     assert not res.status & um.BIT_CONVERGED
+
+
+
+# A channel that flushes whole on load gives W_k = I and rates of exactly zero, so no margin is
+# left: the guard passes, the convergence test stops the job at iteration 2, and neither is open.
+def test_zero_rates_open_no_stop():
+    rng = np.random.default_rng(27)
+    job = uj.random_job(rng, 6, [(3, 1), (2, 2)], iters=3, rounds=3, threshold=0.5)
+    job.h = job.h * 2.0**-140
+    res = model_of(job)
+    assert res.wsr_all == [0.0, 0.0, 0.0] and res.status == um.BIT_CONVERGED
+    assert res.n == 2 and res.emit == 2 and res.mu == 0.0 and not np.any(res.v)
+    assert res.outcomes() == {(2, "converged", 2)} and not res.open_decisions
 
 
 def test_single_iteration_reports_start_rate():

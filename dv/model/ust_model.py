@@ -316,7 +316,7 @@ def user_factors(h, v, users, alpha, sigma2, stored=False):
     return Factors(wsr, rates, numeric, g, b_mat, d_mat, t_list, low_list, z_list, c_list, w_list)
 
 
-# A decision whose operand lies within its rounding margin of the threshold is open. Keys are
+# A decision whose operand lies within a nonzero rounding margin of the threshold is open. Keys are
 # (iteration, probe, kind, row), in the order the job meets them, and a key in flips makes the
 # model take the other branch of that decision.
 @dataclass(frozen=True)
@@ -355,7 +355,7 @@ class Decisions:
 
     def decide(self, kind, row, operand, threshold, margin, fires, probe=None):
         key = (self.iteration, self.probe if probe is None else probe, kind, row)
-        if not abs(operand - threshold) <= margin:
+        if not margin > 0.0 or not abs(operand - threshold) <= margin:
             return fires
         if key in self.flips:
             fires = not fires
@@ -579,11 +579,18 @@ def search(b_mat, d_mat, budget, rounds, probe_fn=probe, g=None, decisions=None)
                   f32_value(f32_bits(mu_lo)), f32_value(hi_start), probes)
 
 
+# The factor is rounded to 24 bits at the extended range. One outside the wide range is applied
+# as 2^e, exactly but for parts that flush, and then as the wide value factor 2^-e.
 def scale_to(v, budget):
     p = power(v)
     if p == 0.0:
         return v
-    return bf.fp24(v * np.sqrt(budget / p))
+    factor = float(bf.extended(np.sqrt(budget / p)))
+    if bf.MIN_NORMAL <= factor < 2.0**128:
+        return bf.fp24(v * factor)
+    half = int((int(np.frexp(factor)[1]) - 1) / 2)
+    v = bf.to_fp24_exact(v * 2.0**half)
+    return bf.fp24(v * (factor * 2.0**-half))
 
 
 def matched_filter(h, users):
@@ -660,8 +667,9 @@ class Result:
         found = set()
         iters = self.desc.iters
 
+        # rates that are exactly zero leave no margin, so neither stop is open
         def near(margin, scale):
-            return abs(margin) <= rel * scale
+            return scale > 0.0 and abs(margin) <= rel * scale
 
         i = 1
         while True:
