@@ -1,0 +1,313 @@
+import struct
+from dataclasses import dataclass
+
+import numpy as np
+import cocotb
+
+import bf
+import ust_job as uj
+import ust_model as um
+from ust_bench import Bench
+
+STRICT_ALL = um.BIT_NUMERIC | um.BIT_MU0_INFEASIBLE | um.BIT_SEARCH_FAIL
+USERS = [(2, 1), (1, 1)]
+
+# The float64 model stands for the block only while the values that the block holds in the wide
+# format stay inside its range. Parts of X far below its largest part may flush.
+HELD_CEILING = 2.0**126
+
+
+def report(failures):
+    assert not failures, f"{len(failures)} job(s) differ from the model:\n" + "\n".join(failures)
+
+
+def tag_of(bench, case):
+    return (0xE000 | (case << 8) | bench.next_slot) & 0xFFFF
+
+
+def wide(x):
+    return float(bf.wide(x))
+
+
+def parts_of(x):
+    x = np.asarray(x)
+    return np.abs(np.concatenate([x.real.ravel(), x.imag.ravel()]))
+
+
+def largest_part(x):
+    parts = parts_of(x)
+    return float(np.max(parts)) if parts.size else 0.0
+
+
+# smallest nonzero and largest part of HV, R'_k, G, B and X, over every iteration of the model's run
+def held_values(job, expected):
+    found = {}
+
+    def note(name, x):
+        parts = parts_of(x)
+        parts = parts[parts > 0.0]
+        if parts.size:
+            low, high = found.get(name, (np.inf, 0.0))
+            found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
+
+    for v, it in zip(expected.v_history, expected.iterations):
+        fac = it.factors
+        note("HV", job.h @ v)
+        for low in fac.low:
+            note("R'", low @ low.conj().T)
+        note("G", fac.g)
+        note("B", fac.b)
+        for probe in it.search.probes:
+            if probe.x is not None:
+                note("X", probe.x)
+    return found
+
+
+def check_held(bench, job, expected):
+    for name, (low, high) in held_values(job, expected).items():
+        bench.log.info("parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
+        inside = high < HELD_CEILING and (name == "X" or low >= bf.MIN_NORMAL)
+        assert inside, f"{name} of the model's run leaves the wide range"
+
+
+def start_power(job):
+    if job.warm:
+        return um.power(job.v_warm)
+    return um.power(um.matched_filter(job.h, job.users))
+
+
+def scaled_channel(rng, m, users, expo, snr_db, power, alpha_scale=1.0):
+    rows = sum(n for n, _ in users)
+    h = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (rows, m)) * 2.0**expo), rows, m)
+    sigma2 = wide(power * np.mean(np.abs(h) ** 2) / 10.0 ** (snr_db / 10.0))
+    alpha = [wide(a * alpha_scale) for a in rng.uniform(0.5, 2.0, len(users))]
+    return h, [sigma2] * len(users), alpha
+
+
+async def run_checked(bench, jobs, expected, strict_bits=None):
+    bench.ram.written.clear()
+    pushed = await bench.push_all(jobs)
+    return await bench.finish(jobs, expected, pushed, strict_bits=strict_bits)
+
+
+# multiplier search with ||X_0||_F^2 below the wide range
+
+# Every row of H is raised by 2^40 and P lowered by 2^80 with sigma^2 kept, so the SNR and the rates
+# stay as they were, V falls by 2^40, B and mu rise by 2^80, and ||X||_F^2 falls by 2^160 to near
+# 2^-160.
+def low_norm_job(seed, tag, base):
+    rng = np.random.default_rng(seed)
+    snr = float(rng.uniform(5.0, 20.0))
+    job = uj.random_job(rng, 8, [(2, 1), (2, 2)], snr_db=snr, iters=2, rounds=3, tag=tag, base=base)
+    job.h = job.h * 2.0**40
+    job.power = job.power * 2.0**-80
+    return job
+
+
+@cocotb.test()
+async def test_search_norm_below_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [low_norm_job(seed, tag_of(bench, 1), bench.slot()) for seed in (0, 4, 9)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        search = exp.iterations[0].search
+        zero = search.probes[0]
+        bench.log.info("tag %#06x: ||X_0||^2 %.3g, p(0) %.4g P, mu_lo %.4g, mu_hi %.4g, mu %.4g, WSR %s",
+                       job.tag, zero.x2, zero.p / job.power, search.mu_lo, search.mu_hi, search.mu,
+                       ["%.4g" % w for w in exp.wsr_all])
+        assert zero.feasible and zero.p > job.power and zero.x2 < 2.0**-150, "probe 0 not in the case"
+        assert 0.0 < search.mu_lo < search.mu < 0.8 * search.mu_hi, "mu not well inside the bracket"
+        assert exp.code == um.ST_OK and exp.mu > 0.0
+        check_held(bench, job, exp)
+    report(await run_checked(bench, jobs, expected))
+    bench.assert_clean()
+
+
+# start V whose power lies above the wide range
+
+# every part of the warm V is set to 0.9 2^66 of its column's peak, so each column exponent is 66
+def high_warm_job(seed, tag, base):
+    rng = np.random.default_rng(seed)
+    job = uj.random_job(rng, 6, USERS, snr_db=5.0, iters=2, rounds=3, warm=True, tag=tag, base=base)
+    v = job.v_warm.copy()
+    for col in range(v.shape[1]):
+        v[:, col] *= 0.9 * 2.0**66 / largest_part(v[:, col])
+    image = bf.matrix_image(v.T)
+    assert [bf.signed_byte(b) for b in image[: v.shape[1]]] == [66] * v.shape[1]
+    job.v_warm = bf.image_matrix(image, v.shape[1], 6).T
+    return job
+
+
+# Gaussian parts under row exponents of 62 leave a matched filter of two columns of six near 2^127,
+# so every part has a magnitude from 0.85 to 1 of 2^62 and a random sign.
+def high_channel_job(seed, tag, base, snr_db=5.0):
+    rng = np.random.default_rng(seed)
+    parts = rng.uniform(0.85, 1.0, (2, 3, 6)) * rng.choice([-1.0, 1.0], (2, 3, 6))
+    unit = parts[0] + 1j * parts[1]
+    h = bf.image_matrix(bf.matrix_image(unit * 2.0**62), 3, 6)
+    assert [bf.signed_byte(b) for b in bf.matrix_image(h)[:3]] == [62] * 3
+    sigma2 = wide(np.mean(np.abs(unit) ** 2) / 10.0 ** (snr_db / 10.0) * 2.0**124)
+    alpha = [wide(a) for a in rng.uniform(0.5, 2.0, 2)]
+    return uj.Job(m=6, users=USERS, alpha=alpha, sigma2=[sigma2] * 2, power=1.0, h=h, iters=2, rounds=3,
+                  tag=tag, base=base)
+
+
+@cocotb.test()
+async def test_start_power_above_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [high_warm_job(1, tag_of(bench, 2), bench.slot()), high_channel_job(1, tag_of(bench, 2), bench.slot())]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        rate = um.sum_rate(job.h, exp.v, job.users, np.array(job.alpha), np.array(job.sigma2))
+        bench.log.info("tag %#06x: start power 2^%.2f, V_1 power %.6f P, WSR %s, mu %.4g, rate of the emitted "
+                       "V %.4g", job.tag, np.log2(start_power(job)), um.power(exp.v_history[0]) / job.power,
+                       ["%.4g" % w for w in exp.wsr_all], exp.mu, rate)
+        assert start_power(job) > 2.0**128, "start power inside the wide range"
+        assert abs(um.power(exp.v_history[0]) / job.power - 1.0) < 2.0**-10
+        assert exp.code == um.ST_OK and exp.mu > 0.0 and exp.n == 2
+        check_held(bench, job, exp)
+    report(await run_checked(bench, jobs, expected))
+    bench.assert_clean()
+
+
+# scale factor outside the wide range
+
+# A warm V with parts near 2^120 against P = 2^-100 gives a factor near 2^-171. A matched filter of
+# rows near 2^-110 against P = 2^100 gives one near 2^158. There ||X||_F^2 goes as P^2 / (SNR alpha),
+# and with sigma^2 at or above 2^-126 it lies above the wide range for weights near one, so the
+# weights are raised by 2^90 to let the search run.
+def tiny_budget_job(seed, tag, base):
+    rng = np.random.default_rng(seed)
+    h, sigma2, alpha = scaled_channel(rng, 6, USERS, 0, 5.0, 2.0**-100)
+    v = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (2, 6)) * 2.0**119), 2, 6).T
+    return uj.Job(m=6, users=USERS, alpha=alpha, sigma2=sigma2, power=2.0**-100, h=h, iters=2, rounds=3,
+                  warm=True, v_warm=v, tag=tag, base=base)
+
+
+def huge_budget_job(seed, tag, base, alpha_scale):
+    rng = np.random.default_rng(seed)
+    h, sigma2, alpha = scaled_channel(rng, 6, USERS, -110, 5.0, 2.0**100, alpha_scale)
+    return uj.Job(m=6, users=USERS, alpha=alpha, sigma2=sigma2, power=2.0**100, h=h, iters=2, rounds=3,
+                  tag=tag, base=base)
+
+
+def factor_exponent(job):
+    return 0.5 * np.log2(job.power / start_power(job))
+
+
+@cocotb.test()
+async def test_two_pass_scale(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [tiny_budget_job(0, tag_of(bench, 3), bench.slot()),
+            huge_budget_job(1, tag_of(bench, 3), bench.slot(), 2.0**90)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        bench.log.info("tag %#06x: factor 2^%.1f, V_1 power %.6f P, WSR %s, mu %.4g", job.tag, factor_exponent(job),
+                       um.power(exp.v_history[0]) / job.power, ["%.4g" % w for w in exp.wsr_all], exp.mu)
+        assert not -126 <= factor_exponent(job) < 128, "factor inside the wide range"
+        assert abs(um.power(exp.v_history[0]) / job.power - 1.0) < 2.0**-10
+        assert exp.code == um.ST_OK and exp.mu > 0.0 and exp.n == 2
+        check_held(bench, job, exp)
+    report(await run_checked(bench, jobs, expected))
+    bench.assert_clean()
+
+
+# With weights near one the factor near 2^158 still scales V_1 to P, and every probe of
+# iteration 1 has ||X||_F^2 near 2^196, so the search fails and the two-pass V_1 is emitted.
+@cocotb.test()
+async def test_two_pass_start_emitted_by_search_fail(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = huge_budget_job(1, tag_of(bench, 4), bench.slot(), 1.0)
+    expected = bench.load(job)
+    probes = expected.iterations[0].search.probes
+    lowest = min(probe.x2 for probe in probes)
+    bench.log.info("factor 2^%.1f, V_1 power %.6f P, %d probes, ||X||^2 at least 2^%.1f", factor_exponent(job),
+                   um.power(expected.v_history[0]) / job.power, len(probes), np.log2(lowest))
+    assert not -126 <= factor_exponent(job) < 128
+    assert all(probe.cause == "saturation" for probe in probes) and lowest > 2.0**160
+    want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE | um.BIT_START_V
+    assert expected.status == want and expected.n == 1 and expected.emit == 1, f"model status {expected.status:#x}"
+    check_held(bench, job, expected)
+    report(await run_checked(bench, [job], [expected], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# A channel at 2^-40 with P = 2^80 keeps the factor near 2^78, inside the wide range, but puts
+# ||X||_F^2 near 2^156 at every probe, above the largest wide value: SEARCH_FAIL, V_1 emitted.
+@cocotb.test()
+async def test_norm_above_range_search_fail(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(1)
+    h, sigma2, alpha = scaled_channel(rng, 6, USERS, -40, 5.0, 2.0**80)
+    job = uj.Job(m=6, users=USERS, alpha=alpha, sigma2=sigma2, power=2.0**80, h=h, iters=2, rounds=3,
+                 tag=tag_of(bench, 5), base=bench.slot())
+    expected = bench.load(job)
+    probes = expected.iterations[0].search.probes
+    lowest = min(probe.x2 for probe in probes)
+    bench.log.info("factor 2^%.1f, %d probes, ||X||^2 at least 2^%.1f", factor_exponent(job), len(probes),
+                   np.log2(lowest))
+    assert -126 <= factor_exponent(job) < 128
+    assert all(probe.cause == "saturation" for probe in probes) and lowest > 2.0**140
+    want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE | um.BIT_START_V
+    assert expected.status == want and expected.n == 1 and expected.emit == 1, f"model status {expected.status:#x}"
+    check_held(bench, job, expected)
+    report(await run_checked(bench, [job], [expected], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# a channel that flushes whole on load
+
+# H written with row exponents of -128 and nonzero element words, so every part is below 2^-126
+@dataclass
+class FlushedChannelJob(uj.Job):
+    h_image: bytes = b""
+
+    def images(self):
+        return [(addr, self.h_image if addr == self.h_addr else data) for addr, data in super().images()]
+
+
+def flushed_channel_job(rng, m, users, sigma2, iters, tag, base):
+    rows = sum(n for n, _ in users)
+    words = rng.integers(1, 1 << 32, rows * m, dtype=np.uint64)
+    words[:2] = [0x80008000, 0x7FFF7FFF]
+    image = bytes([0x80] * rows + [0] * (64 - rows)) + b"".join(struct.pack("<I", int(w)) for w in words)
+    h = bf.image_matrix(image, rows, m)
+    return FlushedChannelJob(m=m, users=users, alpha=[1.0] * len(users), sigma2=[wide(sigma2)] * len(users),
+                             power=1.0, h=h, iters=iters, rounds=3, threshold=0.5, tag=tag, base=base,
+                             h_image=image)
+
+
+# A single-stream user of 1 to 4 rows beside a user of two rows and two streams, in either order,
+# with three noise powers. Every rate is exactly zero, so the guard passes and the convergence test
+# stops the job at iteration 2 with an all-zero V_2.
+@cocotb.test()
+async def test_flushed_channel_zero_rate(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    rng = np.random.default_rng(40)
+    jobs = []
+    for case, (rows, first) in enumerate((n, first) for n in range(1, 5) for first in (True, False)):
+        users = [(rows, 1), (2, 2)] if first else [(2, 2), (rows, 1)]
+        jobs.append(flushed_channel_job(rng, 4 + case % 5, users, (0.013, 0.2, 3.0)[case % 3], 2 + case % 3,
+                                        tag_of(bench, 6), bench.slot()))
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        assert not np.any(exp.h), "a part of H survived the load"
+        assert exp.status == um.BIT_CONVERGED and exp.n == 2 and exp.emit == 2
+        assert exp.outcomes() == {(2, "converged", 2)}
+        assert exp.record_words[2:6] == [0, 2, 0, 0] and not np.any(exp.v)
+    failures = await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs))
+
+    # the record against the model's word for word, WSR words included
+    for job, exp in zip(jobs, expected):
+        words = list(struct.unpack("<16I", bench.ram.read(job.rec_addr, 64)))
+        if words != exp.record_words:
+            failures.append(f"tag {job.tag:#06x} users {job.users} M {job.m} sigma^2 {job.sigma2[0]:.3g}: record "
+                            f"{[hex(w) for w in words[:6]]}, expected {[hex(w) for w in exp.record_words[:6]]}")
+    report(failures)
+    bench.assert_clean()
