@@ -8,8 +8,8 @@ compare every completion, record and emitted precoder with the reference model o
 specification run in float64, within the bounds given in its section Verification tolerances.
 SystemVerilog checkers are bound into the units and stop the simulation on a protocol or
 invariant violation. Every testbench runs in the simulator for regression, and all but
-``test_review``, ``test_order``, ``test_chol_review``, ``test_chol_timing`` and the two store tests
-of ``test_closure`` also run in Verilator for coverage.
+``test_review``, ``test_order``, ``test_range``, ``test_chol_review``, ``test_chol_timing`` and the
+two store tests of ``test_closure`` also run in Verilator for coverage.
 
 Testbenches
 -----------
@@ -32,6 +32,9 @@ Testbenches
    * - ``test_closure``
      - ``ust_top``
      - large, and small for all but the two store tests (coverage: small)
+   * - ``test_range``
+     - ``ust_top``
+     - large and small (not in the coverage run)
    * - ``test_order``
      - ``ust_top``
      - large (not in the coverage run)
@@ -91,6 +94,15 @@ model's own run. When they differ, it tries up to 256 branches, best first by th
 leading sum-rates that agree with the block's, and passes the job when one branch matches within
 the tolerances. The testbench log names the open decisions of each job and the branch that
 matched.
+
+A decision whose margin is zero is not open. This happens where the rates are exactly zero, as in
+a job whose channel flushes whole on load, and the guard and the convergence test are then decided
+as in exact arithmetic. The model holds the sums of squares in float64, which covers the extended
+range, rounds the scale factor to the wide format and applies a factor outside the wide range in
+two passes. The model tests ``test_scale_factor_rounded_to_wide``,
+``test_scale_factor_outside_the_wide_range``, ``test_start_scaled_outside_the_wide_range``,
+``test_search_norms_below_the_wide_range``, ``test_probe_norm_at_the_top_of_the_wide_range`` and
+``test_zero_rates_open_no_stop`` pin these rules.
 
 The emitted V is compared as a whole and column by column. The checker's own tests in
 ``dv/top/test_check.py`` run under ``make model-test``:
@@ -648,6 +660,18 @@ Algorithm
    * - warm start, scaled only when its power exceeds P
      - ``test_top.test_uniform_jobs``, ``test_ctl.test_warm_job``, ``test_pwr.test_scale``
      - ``warm_start_load``
+   * - start V whose power lies above the largest wide value, scaled to P: a warm V with column
+       exponents of 66 (power near 2^134.7) and a matched filter of rows at 2^62 (power near
+       2^128.4) with the noise raised by 2^124
+     - ``test_range.test_start_power_above_range``
+     - not measured
+   * - scale factor outside the wide range, applied in two passes: a warm V near 2^120 against
+       P = 2^-100 (factor near 2^-171), and a matched filter of rows near 2^-110 against P = 2^100
+       (factor near 2^158) with the weights raised by 2^90 so that the search runs. With weights
+       near one every probe of that job saturates and the scaled V_1 is emitted with
+       ``SEARCH_FAIL``.
+     - ``test_range.test_two_pass_scale``, ``test_range.test_two_pass_start_emitted_by_search_fail``
+     - not measured
    * - HV, G, Gram and VX products over chosen sizes from the smallest to the build's full size,
        and random ops on random sizes
      - ``test_mac.test_hv_sizes``, ``test_mac.test_g_mixed_users``, ``test_mac.test_gram_sizes``,
@@ -683,6 +707,12 @@ Algorithm
      - ``test_cover_top.test_converged_job``, ``test_top.test_corner_jobs``,
        ``test_ctl.test_stop_rules``
      - ``convergence_fired``, ``top_converged``, ``top_converged_job``
+   * - a channel that flushes whole on load (row exponents of -128): every rate exactly zero, the
+       guard passes and the convergence test stops the job at iteration 2 with an all-zero V_2. A
+       single-stream user of 1 to 4 rows sits before or after a user of two streams, with
+       sigma^2 of 0.013, 0.2 and 3, and the record is compared word for word.
+     - ``test_range.test_flushed_channel_zero_rate``
+     - not measured
    * - emitted start V with mu reported as zero, ``START_V``
      - ``test_ctl.test_stop_rules``, ``test_closure.test_start_v_by_guard``,
        ``test_closure.test_search_fail``
@@ -706,6 +736,14 @@ Algorithm
      - not measured
    * - ||Y||_F^2 above 2^16 P makes a probe infeasible
      - ``test_pwr.test_y_above_budget``
+     - not measured
+   * - ||X_0||_F^2 far below the wide range (near 2^-160, with H raised by 2^40 and P lowered by
+       2^80), the tangent bound and every probe of the bracket held at the extended range
+     - ``test_range.test_search_norm_below_range`` (three seeds, 5 to 20 dB)
+     - not measured
+   * - ||X||_F^2 above the largest wide value at every probe, with the scale factor inside the
+       wide range (channel at 2^-40, P = 2^80), ``SEARCH_FAIL`` and V_1 emitted
+     - ``test_range.test_norm_above_range_search_fail``
      - not measured
    * - final probe skipped when the bracket has moved
      - ``test_pwr.test_active``
