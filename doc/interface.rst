@@ -760,7 +760,8 @@ Open decisions
 
 Some steps decide by comparing a rounded operand with a threshold. When the model's operand lies
 within the rounding margin of that threshold given below, the float64 model cannot tell which
-way the block goes, so the decision is open and either outcome is correct. The model reports
+way the block goes, so the decision is open and either outcome is correct. A zero margin opens no
+decision. The model reports
 every open decision it meets and can run the job down either branch of each. The checker first
 compares the block with the model's own run. When they differ, it tries runs of the model that
 take the other branch at one or more open decisions, and the job passes when the block's results
