@@ -1,5 +1,10 @@
 create_clock -name clk -period 2500 [get_ports clk]
 
+# Clock uncertainty before the clock tree: 25 ps of jitter and 50 ps for the skew that the tree
+# will add. Hold takes the skew alone, because jitter does not move a check on the same edge.
+set_clock_uncertainty -setup 75 [all_clocks]
+set_clock_uncertainty -hold 50 [all_clocks]
+
 # data ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max 500 $data_inputs

@@ -5,6 +5,8 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_NAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/ust_pnr.sdc
+# the clock uncertainty of the built tree, written into every later stage's constraints
+export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/after_cts.tcl
 export PNR_LATENCY_MIN PNR_LATENCY_MAX
 
 # RAM macros that the wrappers can instantiate

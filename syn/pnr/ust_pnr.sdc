@@ -21,6 +21,12 @@ if {$latency_min == 0 && $latency_max == 0} {
   set port_clock clk_ports
 }
 
+# Clock uncertainty until the clock tree is built, on the port clock too: 25 ps of jitter and
+# 50 ps for the skew that the tree will add, and the skew alone for hold. after_cts.tcl lowers
+# both once the tree's own skew is timed.
+set_clock_uncertainty -setup 75 [all_clocks]
+set_clock_uncertainty -hold 50 [all_clocks]
+
 # every port but the clock, fast and slow arrival
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock $port_clock -max 500 $inputs
