@@ -6,7 +6,7 @@ export DESIGN_NICKNAME = $(PNR_NAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/pnr/ust_pnr.sdc
 # the clock uncertainty of the built tree, written into every later stage's constraints
-export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/after_cts.tcl
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr/clock_tree.tcl
 export PNR_LATENCY_MIN PNR_LATENCY_MAX
 
 # RAM macros that the wrappers can instantiate
