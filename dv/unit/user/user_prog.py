@@ -65,7 +65,7 @@ GUARDC, ONE, ZERO = 61, 62, 63
 # the odd-layer sums of R', which the core loads into registers written before they are read
 ODD = [38, 39, 40, 41, 42, 43, 44, 45, 49, 52]
 # one-stream users reuse registers that only two-stream users need
-S012, Q3, NUM, HSN, SP3, G3SQ = IW22, C22, CC, FB, D10, D11
+S012, Q3, NUM, HSN, SP3, G3SQ, HSW, SQW = IW22, C22, CC, FB, D10, D11, LG, C11
 SHARED = set(range(WSR, WSRB + 1))
 
 prog = []
@@ -200,8 +200,11 @@ def user_section(lone):
 
     # With one stream W = 1 + |z|^2 = NUM / p_3, where NUM = p_3 (1 + |z_0|^2 + |z_1|^2 + |z_2|^2)
     # + |x_3|^2 and x_3 is row 3 before its pivot scaling. NUM does not wait for the last rsqrt,
-    # so 1/sqrt(W) = rsqrt(NUM) p_3 g_3 is ready one rsqrt earlier than rsqrt(W) would be.
-    # A lone user takes this form, a group the shorter one above.
+    # so 1/sqrt(W) = rsqrt(NUM) p_3 g_3 is ready one rsqrt earlier than rsqrt(W) would be, and
+    # the T entries take it. A lone user takes this form, a group the shorter one above.
+    # W itself is summed as (1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |x_3|^2 g_3^2, and D as
+    # sqrt(alpha) W rsqrt(W), because NUM g_3^2 and the scale above come to 1 for Z = 0 only
+    # within the rounding of rsqrt(p_3), and r and D must then be exact.
     if lone:
         for a in range(3):
             t = tmp()
@@ -214,8 +217,13 @@ def user_section(lone):
         cmul(SP3, R[(3, 3)], G[3], d1=1)
         cmul(HS, HSN, SP3, d1=1)
         cmul(G3SQ, G[3], G[3], d1=1)
-        cmul(SCH, NUM, G3SQ, d1=1)
-    cmul(C11, SCH, HS)
+        t = tmp()
+        cmul(t, Q3, G3SQ, d1=1)
+        cadd(SCH, S012, t, d1=1)
+        rsq(HSW, SCH, d1=1)
+        cmul(SQW, SQA, SCH, d1=1)
+    else:
+        cmul(C11, SCH, HS)
 
     # rate
     log(RATE, SCH)
@@ -224,7 +232,10 @@ def user_section(lone):
     cmul(RA, ALPHA, RATE)
 
     # D rows
-    cmul(D0, SQA, C11)
+    if lone:
+        cmul(D0, SQW, HSW, d1=1)
+    else:
+        cmul(D0, SQA, C11)
     std(D0, ZERO, 0)
     cmul(FB, SQA, H22, d2=1)
     cmul(D10, FB, W21, d2=1)
