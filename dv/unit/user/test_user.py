@@ -20,7 +20,12 @@ DIM_W = 7
 USER_W = 4
 GUARD = 1.0 - 2.0 ** -10
 CTX = 4
+# bank registers read at the end of a group, SCH being W_k with one stream and the Schur
+# pivot with two
 RG_RATE = 45
+RG_SCH = 42
+RG_W22 = 32
+RG_W21 = 33
 JB_FIN = 2
 
 # Tolerances against float64. The unit rounds every step to the wide format (2^-24) and
@@ -152,7 +157,7 @@ def user_reference(job, hv, force=None):
         root_alpha = math.sqrt(job.alpha[k])
         t_mat = root_alpha * np.linalg.inv(cmat) @ z.conj().T @ np.linalg.inv(low)
         d_mat = root_alpha * cmat.conj().T
-        out.append(dict(t=t_mat, d=d_mat, rate=rate, numeric=numeric))
+        out.append(dict(t=t_mat, d=d_mat, rate=rate, numeric=numeric, w=wmat))
     wsr = sum(job.alpha[k] * out[k]["rate"] for k in range(job.k))
     return out, wsr
 
@@ -169,6 +174,7 @@ class Harness:
         self.cycle = 0
         self.rows_plan = []
         self.reads = []
+        self.flush_rows = set()
 
     async def run(self):
         dut = self.dut
@@ -190,12 +196,18 @@ class Harness:
     def row_bits(self, row):
         bits = 0
         for lane in range(self.lanes):
-            if lane < self.hv.shape[1]:
+            if lane < self.hv.shape[1] and row in self.flush_rows and self.hv[row, lane] == 0:
+                value = self.flushed() << 32 | self.flushed()
+            elif lane < self.hv.shape[1]:
                 value = cw(self.hv[row, lane])
             else:
                 value = self.rng.getrandbits(64)
             bits |= value << (64 * lane)
         return bits
+
+    def flushed(self):
+        """A wide zero with a random sign and a non-zero fraction."""
+        return self.rng.getrandbits(1) << 31 | self.rng.randrange(1, 1 << 23)
 
 
 async def run_iteration(dut, harness, job, hv, iteration, rows_step=None):
@@ -220,13 +232,15 @@ async def run_iteration(dut, harness, job, hv, iteration, rows_step=None):
     harness.rows_plan = plan
     start = harness.cycle
     rates = {}
+    wregs = {}
+    where = {}
     finish = []
     cores = (dut.u_core0, dut.u_core1)
     for _ in range(WATCHDOG):
         await FallingEdge(dut.clk)
-        # r_k is read from each bank's rate register as a group leaves a core; the bank's
+        # r_k and W_k are read from each bank's registers as a group leaves a core; the bank's
         # first layer names the user
-        for core in cores:
+        for index, core in enumerate(cores):
             if not int(core.core_done.value) or int(dut.job_state.value) == JB_FIN:
                 continue
             valid = int(core.prog_valid.value)
@@ -238,8 +252,11 @@ async def run_iteration(dut, harness, job, hv, iteration, rows_step=None):
                     field = layer0[len(layer0) - width * (ctx + 1):len(layer0) - width * ctx]
                     user = job.layer0.index(int(field, 2))
                     assert user not in rates, f"user {user} finished twice"
-                    bits = int(core.g_bank[ctx].bank_rf[RG_RATE].value)
-                    rates[user] = wf(bits & 0xFFFF_FFFF)
+                    bank = core.g_bank[ctx].bank_rf
+                    rates[user] = wf(int(bank[RG_RATE].value) & 0xFFFF_FFFF)
+                    wregs[user] = {name: cwf(int(bank[reg].value)) for name, reg in
+                                   (("sch", RG_SCH), ("w22", RG_W22), ("w21", RG_W21))}
+                    where[user] = (index, ctx, valid)
         if int(dut.user_done.value):
             break
     else:
@@ -249,7 +266,7 @@ async def run_iteration(dut, harness, job, hv, iteration, rows_step=None):
     rates = [rates[k] for k in range(job.k)]
     return dict(cycles=cycles, wsr=int(dut.user_wsr.value), guard=int(dut.user_guard_fail.value),
                 conv=int(dut.user_converged.value), numeric=int(dut.user_numeric.value),
-                rates=rates, finish=finish)
+                rates=rates, finish=finish, wregs=wregs, where=where)
 
 
 async def read_port(dut, req, addr_fields, data):
@@ -266,8 +283,8 @@ async def read_port(dut, req, addr_fields, data):
     return int(getattr(dut, data).value)
 
 
-async def check_factors(dut, job, ref, skip_users=(), skip_t_users=()):
-    """T and D through the read ports against the float64 factors."""
+async def read_factors(dut, job):
+    """T and D of every layer through the read ports, as bit patterns."""
     t_got = {}
     d_got = {}
     for layer in range(job.l):
@@ -275,6 +292,12 @@ async def check_factors(dut, job, ref, skip_users=(), skip_t_users=()):
             t_got[(layer, col)] = await read_port(
                 dut, "mac_t_req", dict(mac_t_layer=layer, mac_t_col=col), "user_t_data")
         d_got[layer] = await read_port(dut, "chol_d_req", dict(chol_d_row=layer), "user_d_data")
+    return t_got, d_got
+
+
+async def check_factors(dut, job, ref, skip_users=(), skip_t_users=()):
+    """T and D through the read ports against the float64 factors."""
+    t_got, d_got = await read_factors(dut, job)
     worst = 0.0
     for k in range(job.k):
         if k in skip_users:
@@ -483,6 +506,196 @@ async def test_numeric_pivot(dut):
         assert rate_ok(got["rates"][k], ref[k]["rate"]), (k, got["rates"][k], ref[k]["rate"])
     assert rate_ok(wf(got["wsr"]), wsr, sum(job.alpha))
     await check_factors(dut, job, ref)
+
+
+# sigma^2 for users with Z_k = 0. With a zero interference p_3 = sigma^2, and these leave
+# p_3 rsqrt(p_3)^2 above one, below one, and at one with p_3 rsqrt(p_3) rsqrt(p_3) above it.
+ZERO_Z_SIGMA2 = (0.013, 0.3, 2.9, 0.05)
+# sqrt(alpha) is exact for these, so D_k = sqrt(alpha_k) I can be compared bit for bit
+ZERO_Z_ALPHA = (1.0, 4.0, 0.25)
+
+
+def zero_own(job, hv, users, whole_rows):
+    """hv with the rows of users zeroed, whole or only in their own layers."""
+    hv = hv.copy()
+    for k in users:
+        rows = slice(job.row0[k], job.row0[k] + job.nrx[k])
+        if whole_rows:
+            hv[rows, :] = 0
+        else:
+            hv[rows, job.layer0[k]:job.layer0[k] + job.nstr[k]] = 0
+    return hv
+
+
+def zero_z_misses(job, ref, got, t_got, d_got, zero):
+    """Where the users in zero differ from float64, which gives W_k = I, r_k = 0, T_k = 0 and
+    D_k = sqrt(alpha_k) I exactly."""
+    misses = []
+    for k in zero:
+        want = ref[k]
+        nrx, nstr, l0 = job.nrx[k], job.nstr[k], job.layer0[k]
+        assert want["rate"] == 0.0 and np.array_equal(want["w"], np.eye(nstr)), "Z_k is not zero"
+        found = []
+        regs = got["wregs"][k]
+        if nstr == 1:
+            w_got = {"W": regs["sch"]}
+            w_want = {"W": want["w"][0, 0]}
+        else:
+            w = want["w"]
+            w_got = {"W[2,2]": regs["w22"], "W[2,1]": regs["w21"], "Schur pivot": regs["sch"]}
+            w_want = {"W[2,2]": w[1, 1], "W[2,1]": w[1, 0],
+                      "Schur pivot": w[0, 0] - abs(w[0, 1]) ** 2 / w[1, 1].real}
+        for name in w_want:
+            if w_got[name] != w_want[name]:
+                found.append(f"{name} {w_got[name]}, not {complex(w_want[name])}")
+        if got["rates"][k] != want["rate"]:
+            found.append(f"r {got['rates'][k]!r}, not 0.0")
+        for s in range(nstr):
+            for q in range(nrx):
+                if cwf(t_got[(l0 + s, q)]) != want["t"][s, q]:
+                    found.append(f"T[{s}, {q}] {cwf(t_got[(l0 + s, q)])}, not 0")
+            low, high = d_got[l0 + s] & ((1 << 64) - 1), d_got[l0 + s] >> 64
+            for col, bits in enumerate((low, high)[:nstr]):
+                if cwf(bits) != want["d"][s, col]:
+                    found.append(f"D[{s}, {col}] {cwf(bits)}, not {complex(want['d'][s, col])}")
+        misses += [f"user {k} (N {nrx}, d {nstr}): {miss}" for miss in found]
+    return misses
+
+
+async def zero_z_job(dut, harness, job, hv, zero, flush):
+    """One iteration in which the users in zero have Z_k = 0, their zero entries sent as
+    flushed patterns when flush is set. The other users are held to the usual tolerances.
+    Returns the misses of the users in zero and where each user ran."""
+    harness.flush_rows = set()
+    if flush:
+        harness.flush_rows = {job.row0[k] + q for k in zero for q in range(job.nrx[k])}
+    job.drive(dut)
+    ref, wsr = user_reference(job, hv)
+    got = await run_iteration(dut, harness, job, hv, 1)
+    harness.flush_rows = set()
+    t_got, d_got = await read_factors(dut, job)
+    misses = zero_z_misses(job, ref, got, t_got, d_got, zero)
+    others = [k for k in range(job.k) if k not in zero]
+    for k in others:
+        assert rate_ok(got["rates"][k], ref[k]["rate"]), \
+            f"user {k} rate {got['rates'][k]} vs {ref[k]['rate']}"
+    await check_factors(dut, job, ref, skip_users=zero)
+    if others:
+        assert rate_ok(wf(got["wsr"]), wsr, sum(job.alpha)), f"WSR {wf(got['wsr'])} vs {wsr}"
+    elif wf(got["wsr"]) != wsr:
+        misses.append(f"WSR {wf(got['wsr'])!r}, not {float(wsr)!r}")
+    assert got["numeric"] == 0
+    return misses, got["where"]
+
+
+def zero_z_label(job, hv_kind, flush):
+    return (f"N {job.nrx} d {job.nstr} sigma^2 {job.sigma2[0]:.3g} {hv_kind}"
+            f"{', flushed' if flush else ''}")
+
+
+def solo(job, where, k):
+    return job.nstr[k] == 1 and bin(where[k][2]).count("1") == 1
+
+
+@cocotb.test()
+async def test_zero_z_solo(dut):
+    """Z_k = 0 for a single-stream user that runs alone on a core, from zero rows and from
+    rows whose parts flush, on each core and bank where that form runs. W_k = 1, r_k = 0,
+    T_k = 0 and D_k = sqrt(alpha_k) must come out exactly."""
+    harness = await setup(dut, 11)
+    rng = np.random.default_rng(31)
+    misses = []
+    seen = set()
+    for nrx in range(1, 5):
+        for index, sigma2 in enumerate(ZERO_Z_SIGMA2):
+            alpha = ZERO_Z_ALPHA[(nrx + index) % len(ZERO_Z_ALPHA)]
+            flush = bool((nrx + index) % 2)
+            other = 5 - nrx if nrx != 4 else 3
+            cases = [
+                (Job([nrx], [1], [alpha], [sigma2]), [0], True),
+                (Job([nrx, 2], [1, 2], [alpha, 1.0], [sigma2, sigma2]), [0, 1], True),
+                (Job([nrx, other], [1, 1], [alpha, alpha], [sigma2, sigma2]), [0, 1], False),
+                (Job([2, 3, 1, 4, nrx], [2, 1, 1, 2, 1], [1.3, 0.7, 1.1, 0.9, alpha],
+                     [sigma2] * 5), [4], False),
+            ]
+            for job, zero, whole_rows in cases:
+                hv, _ = random_hv(rng, job)
+                hv = zero_own(job, hv, zero, whole_rows)
+                label = zero_z_label(job, "zero rows" if whole_rows else "zero own layers",
+                                     flush)
+                found, where = await zero_z_job(dut, harness, job, hv, zero, flush)
+                misses += [f"{label}: {miss}" for miss in found]
+                seen |= {where[k][:2] for k in zero if solo(job, where, k)}
+    for miss in misses:
+        dut._log.error(miss)
+    # the single-user form runs in bank 0 of either core, and in bank 1 of core 1 when the
+    # last two users are split
+    assert seen == {(0, 0), (1, 0), (1, 1)}, f"single-user form seen at (core, bank) {seen}"
+    assert not misses, f"{len(misses)} misses with Z_k = 0"
+
+
+@cocotb.test()
+async def test_zero_z_groups(dut):
+    """Z_k = 0 in the group forms: one- and two-stream users in groups of two to four, and a
+    two-stream user alone. W_k = I, r_k = 0, T_k = 0 and D_k = sqrt(alpha_k) I exactly."""
+    harness = await setup(dut, 12)
+    rng = np.random.default_rng(32)
+    misses = []
+    groups = set()
+    for index, sigma2 in enumerate(ZERO_Z_SIGMA2):
+        alpha = ZERO_Z_ALPHA[index % len(ZERO_Z_ALPHA)]
+        flush = bool(index % 2)
+        cases = [
+            (Job([2, 3, 4, 1], [2, 1, 2, 1], [alpha] * 4, [sigma2] * 4), [0, 1, 2, 3], True),
+            (Job([3], [2], [alpha], [sigma2]), [0], True),
+            (Job([4, 2, 1], [1, 2, 1], [alpha, alpha, 0.8], [sigma2] * 3), [0, 1], False),
+            (Job([3, 1, 2, 4, 4, 2], [1, 1, 2, 1, 1, 2], [0.9, 1.2, 0.6, 1.5, alpha, alpha],
+                 [sigma2] * 6), [4, 5], False),
+        ]
+        for job, zero, whole_rows in cases:
+            hv, _ = random_hv(rng, job)
+            hv = zero_own(job, hv, zero, whole_rows)
+            label = zero_z_label(job, "zero rows" if whole_rows else "zero own layers", flush)
+            found, where = await zero_z_job(dut, harness, job, hv, zero, flush)
+            misses += [f"{label}: {miss}" for miss in found]
+            for k in zero:
+                assert not solo(job, where, k)
+                groups.add((job.nstr[k], bin(where[k][2]).count("1")))
+    for miss in misses:
+        dut._log.error(miss)
+    dut._log.info(f"(d_k, group size) with Z_k = 0: {sorted(groups)}")
+    assert {(1, 2), (1, 4), (2, 1), (2, 4)} <= groups, f"group forms seen {sorted(groups)}"
+    assert not misses, f"{len(misses)} misses with Z_k = 0"
+
+
+@cocotb.test()
+async def test_zero_z_converges(dut):
+    """Rows that are zero in both iterations, so that WSR_1 = WSR_2 = 0. With t = 0.5 the
+    guard passes and the job converges."""
+    harness = await setup(dut, 13)
+    thr = 0.5
+    misses = []
+    for nrx in range(1, 5):
+        for sigma2 in ZERO_Z_SIGMA2:
+            job = Job([nrx, 2], [1, 2], [1.0, 1.0], [sigma2, sigma2], thr)
+            hv = np.zeros((job.n, job.l), dtype=complex)
+            harness.flush_rows = set(range(job.n))
+            job.drive(dut)
+            wsr = user_reference(job, hv)[1]
+            got1 = await run_iteration(dut, harness, job, hv, 1)
+            got2 = await run_iteration(dut, harness, job, hv, 2)
+            harness.flush_rows = set()
+            expect_guard = int(wsr < wsr * GUARD)
+            expect_conv = int(not expect_guard and wsr - wsr <= thr * wsr)
+            label = f"N {job.nrx} sigma^2 {job.sigma2[0]:.3g}"
+            if (wf(got1["wsr"]), wf(got2["wsr"])) != (wsr, wsr):
+                misses.append(f"{label}: WSR {wf(got1['wsr'])!r}, {wf(got2['wsr'])!r}, "
+                              f"not {wsr!r}")
+            if (got2["guard"], got2["conv"]) != (expect_guard, expect_conv):
+                misses.append(f"{label}: guard {got2['guard']}, converged {got2['conv']}")
+    for miss in misses:
+        dut._log.error(miss)
+    assert not misses, f"{len(misses)} misses with WSR_1 = WSR_2 = 0"
 
 
 def scaled_to_wsr(job, hv, user, target):
