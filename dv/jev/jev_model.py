@@ -554,8 +554,9 @@ def run_job(read, desc_addr, error_ranges=(), rounded=True):
     desc = Desc.from_image(read(desc_addr, DESC_BYTES))
     reason = reject_reason(desc)
     if reason:
+        # a misaligned record address stops the record even when a lower reason is reported
         result = Result(desc=desc, code=ST_REJECTED, reason=reason)
-        result.record_written = reason != RJ_REC_ADDR
+        result.record_written = desc.rec_addr % 64 == 0
     elif beats_fail(desc.r_addr, r_read_bytes(desc.m), error_ranges):
         result = Result(desc=desc, code=ST_READ_ERROR, record_written=True)
     else:

@@ -149,6 +149,26 @@ def test_reject_reasons_in_order():
         assert jm.reject_reason(jm.Desc(**{**good.__dict__, **change})) == 0, change
 
 
+def test_misaligned_record_never_written():
+    good = jm.Desc(m=8, b_max=4, sweeps=8, tag=0x55, tau=jm.TAU_DEFAULT,
+                   r_addr=0x1000, vec_addr=0x2000, val_addr=0x3000, rec_addr=0x4199)
+    changes = [dict(m=0), dict(b_max=0), dict(sweeps=0), dict(frac=0x3F800001), dict(tau=0x7F800000),
+               dict(r_addr=0x103F), dict(vec_addr=0x2020), dict(val_addr=0x3004), dict()]
+    for reason, change in enumerate(changes, start=1):
+        desc = jm.Desc(**{**good.__dict__, **change})
+        memory = bytearray(0x5000)
+        memory[0:64] = desc.image()
+        exp = jm.run_job(lambda a, n: bytes(memory[a:a + n]), 0)
+        assert (exp.code, exp.reason) == (jm.ST_REJECTED, reason), change
+        assert not exp.record_written and not exp.stores_written and exp.footprint() == [], change
+        assert (exp.comp_tag, exp.comp_status) == (0x55, jm.ST_REJECTED | reason << 8), change
+    aligned = jm.Desc(**{**good.__dict__, "sweeps": 0, "rec_addr": 0x4180})
+    memory = bytearray(0x5000)
+    memory[0:64] = aligned.image()
+    exp = jm.run_job(lambda a, n: bytes(memory[a:a + n]), 0)
+    assert exp.record_written and exp.footprint() == [(0x4180, 0x41C0)]
+
+
 def test_descriptor_round_trip():
     desc = jm.Desc(m=63, b_max=17, sweeps=15, tag=0xBEEF, frac=0x3F400000, tau=5,
                    r_addr=0x40, vec_addr=0x80, val_addr=0xC0, rec_addr=0x100, extra={9: 0xFFFFFFFF})
