@@ -126,6 +126,7 @@ class Bench(RegisterPort):
         self.ram = None
         self.next_slot = 0
         self.watchdog = None
+        self.last_completions = []
 
     @classmethod
     async def create(cls, dut):
@@ -310,6 +311,7 @@ class Bench(RegisterPort):
             if push_check:
                 assert resp == AxiResp.OKAY, f"push of {job.addr('desc'):#x} answered {resp}"
         got = await self.collect(len(jobs), limit)
+        self.last_completions = got
         return self.check(jobs, expected, got)
 
     def check(self, jobs, expected, got):

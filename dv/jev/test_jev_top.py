@@ -7,7 +7,7 @@ from cocotbext.axi import AxiResp
 import bf
 import jev_cases as jc
 import jev_model as jm
-from jev_bench import Bench, Job, report
+from jev_bench import SLOT_BYTES, Bench, Job, report
 from port_bench import (REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID,
                         REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, bit)
 
@@ -213,6 +213,57 @@ async def test_rejects_then_good(dut):
         assert jm.reject_reason(bad.desc) == reason, f"stimulus for reason {reason}"
         good = random_job(bench, 90 + idx, 2 + idx % 3, sweeps=3, name="good after reject")
         failures += await bench.run_jobs([bad, good])
+    report(failures)
+    bench.assert_clean()
+
+
+def misaligned_record_cases(bench):
+    cases = []
+    for reason, change in [(1, dict(m=0)), (1, dict(m=65)), (2, dict(b_max=0)), (3, dict(sweeps=0)),
+                           (4, dict(frac=0x3F800001)), (5, dict(tau=0x7F800000)), (6, ("r", 0x3F)),
+                           (7, ("vec", 0x20)), (8, ("val", 0x04)), (9, None)]:
+        rng = np.random.default_rng(80 + len(cases))
+        job = bench.place(Job(r=jc.covariance(rng, 4), tag=0x780 + len(cases),
+                              name=f"reason {reason}, record at 0x199"))
+        if isinstance(change, tuple):
+            job.overrides[change[0]] = job.addr(change[0]) + change[1]
+        elif change:
+            for key, value in change.items():
+                setattr(job, key, value)
+        job.overrides["rec"] = job.base + 0xB199
+        cases.append((reason, job))
+    return cases
+
+
+@cocotb.test()
+async def test_rejects_misaligned_record(dut):
+    # whatever reason is reported, a misaligned record address leaves memory untouched
+    bench = await fresh(dut)
+    await bench.start()
+    failures = []
+    cases = misaligned_record_cases(bench)
+    for idx, (reason, bad) in enumerate(cases):
+        assert jm.reject_reason(bad.desc) == reason, f"stimulus for reason {reason}"
+        good = random_job(bench, 300 + idx, 3 + idx % 3, sweeps=3, name="good after reject")
+        failures += await bench.run_jobs([bad, good])
+        first = bench.last_completions[:1]
+        if first != [(bad.tag, jm.ST_REJECTED | reason << 8)]:
+            failures.append(f"{bad.describe()}: completion {first}, expected REJECTED with reason {reason}")
+        if bench.written_in([(bad.base, bad.base + SLOT_BYTES)]):
+            failures.append(f"{bad.describe()}: bytes written in its slot")
+        if bench.port.aw and bench.port.aw[0][1] != good.addr("vec"):
+            failures.append(f"{bad.describe()}: first AW at {bench.port.aw[0][1]:#x}, not the good job's store")
+
+    # all of them queued back to back, then a good job
+    jobs = [job for _, job in cases]
+    jobs.append(random_job(bench, 320, 6, sweeps=3, name="good after the queued rejects"))
+    failures += await bench.run_jobs(jobs)
+    got = bench.last_completions
+    want = [(job.tag, jm.ST_REJECTED | reason << 8) for reason, job in cases]
+    if got[:len(cases)] != want:
+        failures.append(f"queued completions {[(hex(t), hex(s)) for t, s in got]}, "
+                        f"expected {[(hex(t), hex(s)) for t, s in want]} first")
+    bench.log.info("%d AW bursts for %d rejects and one good job", len(bench.port.aw), len(cases))
     report(failures)
     bench.assert_clean()
 
