@@ -9,7 +9,8 @@ import jev_cases as jc
 import jev_model as jm
 from jev_bench import SLOT_BYTES, Bench, Job, report
 from port_bench import (REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID,
-                        REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, bit)
+                        REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, bit,
+                        irq_levels)
 
 RESET_VALUES = {
     REG_ID: jm.ID_VALUE, REG_BUILD: jm.BUILD_VALUE, REG_BUILD2: jm.BUILD2_VALUE, REG_CTRL: 0,
@@ -472,6 +473,75 @@ async def test_register_collisions(dut):
         rest = await bench.collect(level, 20_000) if level else []
         assert [t for t, _ in got + rest] == [j.tag for j in jobs]
         await bench.write_ok(REG_IRQ_STATUS, 1)
+    bench.assert_clean()
+
+
+async def irq_state(bench, job, expected, pending):
+    """IRQ_EN set, and IRQ_STATUS[0] set by a completion of the job when pending, clear otherwise."""
+    await bench.write_ok(REG_IRQ_EN, 1)
+    await bench.write_ok(REG_IRQ_STATUS, 1)
+    if pending:
+        await bench.push(job.addr("desc"))
+        await bench.wait_irq(50_000)
+        assert await bench.pop_all() == [(expected.comp_tag, expected.comp_status)]
+    assert await bench.read_ok(REG_IRQ_STATUS) == pending
+    await ClockCycles(bench.dut.clk, 2)
+    assert bit(bench.dut.irq) == pending
+
+
+@cocotb.test()
+async def test_irq_collisions(dut):
+    """A write of IRQ_EN = 0 or of one to IRQ_STATUS[0] swept over the cycle of a completion, with
+    irq compared in every cycle with IRQ_STATUS[0] and IRQ_EN[0] by the register timing."""
+    bench = await fresh(dut)
+    await bench.start()
+    job = random_job(bench, 230, 2, sweeps=1, name="irq collision")
+    expected = bench.load(job)
+
+    # a completion sets IRQ_STATUS[0] in the cycle before irq rises; its last B response leads it
+    await irq_state(bench, job, expected, False)
+    bench.port.clear()
+    await bench.push(job.addr("desc"))
+    pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+    await bench.wait_irq(50_000)
+    await RisingEdge(dut.clk)
+    latency = bench.port.irq_high[0] - 1 - pushed
+    settle = bench.port.irq_high[0] - 1 - bench.port.b[-1][0]
+    responses = len(bench.port.b)
+    assert await bench.pop_all() == [(expected.comp_tag, expected.comp_status)]
+    bench.log.info("completion %d cycles after the push, %d after the record's B response", latency, settle)
+
+    hits = {}
+    for addr, value, pending in ((REG_IRQ_EN, 0, False), (REG_IRQ_STATUS, 1, False), (REG_IRQ_STATUS, 1, True)):
+        case = f"{'IRQ_EN = 0' if addr == REG_IRQ_EN else 'IRQ_STATUS clear'}{', bit set before' if pending else ''}"
+        hits[case] = 0
+        for offset in range(-3, 4):
+            await irq_state(bench, job, expected, pending)
+            bench.port.clear()
+            await bench.push(job.addr("desc"))
+            pushed = max(bench.port.reg_aw[-1], bench.port.reg_w[-1])
+            due = pushed + latency
+            await timed_write(bench, addr, value, due + offset - 2)
+            acts = max(bench.port.reg_aw[-1], bench.port.reg_w[-1]) + 1
+            while len(bench.port.b) < responses or bench.cycle < max(acts, due) + 8:
+                await RisingEdge(dut.clk)
+            completion = bench.port.b[-1][0] + settle
+            assert completion == due, f"{case}: the record's B response points to cycle {completion}, not {due}"
+            cycles = range(pushed + 1, max(acts, completion) + 8)
+            want = irq_levels(cycles, 1, int(pending), [(acts, addr, value)], {completion})
+            seen = set(bench.port.irq_high)
+            wrong = [c for c in cycles if int(c in seen) != want[c]]
+            assert not wrong, (f"{case}: write acting in cycle {acts}, completion in {completion}: irq "
+                               f"{'high' if wrong[0] in seen else 'low'} in cycle {wrong[0]}")
+            hits[case] += acts == completion
+            trail = "".join(str(int(c in seen)) for c in range(completion - 3, cycles.stop))
+            bench.log.info("%s acting %+d cycles from the completion: irq %s from cycle -3", case,
+                           acts - completion, trail)
+            assert await bench.read_ok(REG_IRQ_STATUS) == (1 if addr == REG_IRQ_EN or acts <= completion else 0)
+            assert await bench.pop_all() == [(expected.comp_tag, expected.comp_status)]
+    bench.log.info("writes acting in the completion's cycle: %s", hits)
+    missed = [case for case, count in hits.items() if not count]
+    assert not missed, f"no write acted in the cycle of a completion: {missed}"
     bench.assert_clean()
 
 

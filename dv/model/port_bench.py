@@ -28,6 +28,23 @@ RESET_LOW = (
 )
 
 
+def irq_levels(cycles, enable, status, writes, completions):
+    """irq in each of the cycles by the interface rule, from IRQ_EN[0] and IRQ_STATUS[0] in the first
+    of them. writes holds (cycle it acts in, register, value). A write or a completion changes its
+    register from the next cycle, and a completion wins over a write of one to IRQ_STATUS[0]."""
+    levels = {}
+    for cycle in cycles:
+        levels[cycle] = enable & status
+        for acts, addr, value in writes:
+            if acts == cycle and addr == REG_IRQ_EN:
+                enable = value & 1
+            elif acts == cycle and addr == REG_IRQ_STATUS:
+                status &= ~value & 1
+        if cycle in completions:
+            status = 1
+    return levels
+
+
 def bit(signal):
     text = str(signal.value)
     return int(text) if text in ("0", "1") else None

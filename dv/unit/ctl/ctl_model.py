@@ -251,6 +251,23 @@ class Job:
         return run, self.scale_value(index)
 
 
+def irq_levels(cycles, enable, status, writes, completions):
+    """irq in each of the cycles by the interface rule, from IRQ_EN[0] and IRQ_STATUS[0] in the first
+    of them. writes holds (cycle it acts in, register, value). A write or a completion changes its
+    register from the next cycle, and a completion wins over a write of one to IRQ_STATUS[0]."""
+    levels = {}
+    for cycle in cycles:
+        levels[cycle] = enable & status
+        for acts, name, value in writes:
+            if acts == cycle and name == "IRQ_EN":
+                enable = value & 1
+            elif acts == cycle and name == "IRQ_STATUS":
+                status &= ~value & 1
+        if cycle in completions:
+            status = 1
+    return levels
+
+
 def record(status, tag, mu_word, count, wsrs):
     words = [status, tag & 0xFFFF, mu_word, count] + [wide(x) for x in wsrs]
     return words + [0] * (16 - len(words))

@@ -19,6 +19,7 @@ from ctl_model import (
     REG,
     Job,
     expect_job,
+    irq_levels,
     wide,
 )
 
@@ -761,6 +762,7 @@ class RegisterTrace:
         self.push = []
         self.take = []
         self.comp = []
+        self.irq = []
 
     async def run(self):
         d = self.tb.dut
@@ -780,7 +782,7 @@ class RegisterTrace:
                 self.r.append(int(d.s_axil_rdata.value))
             if int(d.rst_n.value):
                 for signal, seen in ((d.reg_q_push, self.push), (d.seq_q_pop, self.take),
-                                     (d.seq_comp_push, self.comp)):
+                                     (d.seq_comp_push, self.comp), (d.irq, self.irq)):
                     if int(signal.value):
                         seen.append(cycle)
 
@@ -952,6 +954,71 @@ async def test_irq_read_collision(dut):
         assert await tb.read_ok(REG["IRQ_STATUS"]) == 1
     dut._log.info("IRQ_STATUS reads in the completion cycle: %d of 7", hits)
     assert hits >= 1, "no read acted in the cycle of a completion"
+
+
+@cocotb.test()
+async def test_irq_write_collision(dut):
+    """A write of IRQ_EN = 0 or of one to IRQ_STATUS[0] swept over the cycle in which a completion
+    sets IRQ_STATUS[0], with irq compared in every cycle with the two registers."""
+    tb = await setup(dut)
+    trace = RegisterTrace(tb)
+    port = DirectPort(tb)
+    records = {}
+    tb.hooks.append(record_hook(records))
+    await tb.write_ok(REG["CTRL"], 1)
+    index = 0
+
+    async def run_job():
+        nonlocal index
+        job = Job(0xB200 + index, index, m=2, dma_delay={"RECORD": 4})
+        index += 1
+        count = len(trace.comp)
+        assert await tb.push(job) == AxiResp.OKAY
+        await wait_for(tb, lambda: job.rec_addr in records, 2000, "record")
+        return job, count
+
+    # the completion's cycle after the record command
+    await tb.write_ok(REG["IRQ_EN"], 1)
+    job, count = await run_job()
+    await wait_for(tb, lambda: len(trace.comp) > count, 200, "completion")
+    lead = trace.comp[-1] - records[job.rec_addr]
+    assert await tb.take_completions(1) == [expect_job(job, tb.b)[2]]
+
+    hits = {}
+    for name, value, pending in (("IRQ_EN", 0, 0), ("IRQ_STATUS", 1, 0), ("IRQ_STATUS", 1, 1)):
+        case = f"{name} = {value}{' over a set bit' if pending else ''}"
+        hits[case] = 0
+        for offset in range(-3, 4):
+            await tb.write_ok(REG["IRQ_EN"], 1)
+            await tb.write_ok(REG["IRQ_STATUS"], 1)
+            if pending:
+                job, _ = await run_job()
+                assert await tb.take_completions(1) == [expect_job(job, tb.b)[2]]
+            assert await tb.read_ok(REG["IRQ_STATUS"]) == pending
+            first = tb.cycle
+
+            job, count = await run_job()
+            acts, resp = await port.write(REG[name], value, records[job.rec_addr] + lead + offset - 1)
+            assert resp == AxiResp.OKAY
+            await wait_for(tb, lambda: len(trace.comp) > count, 200, "completion")
+            completion = trace.comp[-1]
+            await tb.cycles(max(acts, completion) + 8 - tb.cycle)
+            cycles = range(first + 1, max(acts, completion) + 6)
+            want = irq_levels(cycles, 1, pending, [(acts, name, value)], {completion})
+            seen = set(trace.irq)
+            wrong = [c for c in cycles if int(c in seen) != want[c]]
+            assert not wrong, (f"{case}: write acting in cycle {acts}, completion in {completion}: irq "
+                               f"{'high' if wrong[0] in seen else 'low'} in cycle {wrong[0]}")
+            hits[case] += acts == completion
+            trail = "".join(str(int(c in seen)) for c in range(completion - 3, cycles.stop))
+            dut._log.info("%s acting %+d cycles from the completion: irq %s from cycle -3", case,
+                          acts - completion, trail)
+            cleared = name == "IRQ_STATUS" and acts > completion
+            assert await tb.read_ok(REG["IRQ_STATUS"]) == int(not cleared)
+            assert await tb.take_completions(1) == [expect_job(job, tb.b)[2]]
+    dut._log.info("writes acting in the completion's cycle: %s", hits)
+    missed = [case for case, count in hits.items() if not count]
+    assert not missed, f"no write acted in the cycle of a completion: {missed}"
 
 
 async def start_handover(tb, trace, records, index, queued):
