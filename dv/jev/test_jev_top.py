@@ -10,7 +10,7 @@ import jev_model as jm
 from jev_bench import SLOT_BYTES, Bench, Job, report
 from port_bench import (REG_BUILD, REG_BUILD2, REG_COMP_POP, REG_COMP_STATUS, REG_CTRL, REG_ERROR, REG_ID,
                         REG_IRQ_EN, REG_IRQ_STATUS, REG_PUSH, REG_QLEVEL, REG_STATUS, RESET_LOW, bit,
-                        irq_levels)
+                        irq_levels, watch_irq_timing)
 
 RESET_VALUES = {
     REG_ID: jm.ID_VALUE, REG_BUILD: jm.BUILD_VALUE, REG_BUILD2: jm.BUILD2_VALUE, REG_CTRL: 0,
@@ -495,6 +495,8 @@ async def test_irq_collisions(dut):
     irq compared in every cycle with IRQ_STATUS[0] and IRQ_EN[0] by the register timing."""
     bench = await fresh(dut)
     await bench.start()
+    timing = []
+    cocotb.start_soon(watch_irq_timing(dut, timing))
     job = random_job(bench, 230, 2, sweeps=1, name="irq collision")
     expected = bench.load(job)
 
@@ -513,7 +515,7 @@ async def test_irq_collisions(dut):
 
     hits = {}
     for addr, value, pending in ((REG_IRQ_EN, 0, False), (REG_IRQ_STATUS, 1, False), (REG_IRQ_STATUS, 1, True)):
-        case = f"{'IRQ_EN = 0' if addr == REG_IRQ_EN else 'IRQ_STATUS clear'}{', bit set before' if pending else ''}"
+        case = f"{'IRQ_EN' if addr == REG_IRQ_EN else 'IRQ_STATUS'} = {value}{' over a set bit' if pending else ''}"
         hits[case] = 0
         for offset in range(-3, 4):
             await irq_state(bench, job, expected, pending)
@@ -542,6 +544,8 @@ async def test_irq_collisions(dut):
     bench.log.info("writes acting in the completion's cycle: %s", hits)
     missed = [case for case, count in hits.items() if not count]
     assert not missed, f"no write acted in the cycle of a completion: {missed}"
+    off_edge = [time for time, on_edge in timing if not on_edge]
+    assert timing and not off_edge, f"{len(timing)} changes of irq, off a rising edge of clk at {off_edge[:5]} ns"
     bench.assert_clean()
 
 

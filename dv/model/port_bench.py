@@ -1,8 +1,10 @@
 import itertools
 import random
 
+import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, ValueChange
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiResp
 
 CLOCK_NS = 2.5
@@ -43,6 +45,21 @@ def irq_levels(cycles, enable, status, writes, completions):
         if cycle in completions:
             status = 1
     return levels
+
+
+async def watch_irq_timing(dut, changes):
+    """Adds (time in ns, whether in the time step of a rising edge of clk) for every change of irq."""
+    rise = [None]
+
+    async def edges():
+        while True:
+            await RisingEdge(dut.clk)
+            rise[0] = get_sim_time("step")
+
+    cocotb.start_soon(edges())
+    while True:
+        await ValueChange(dut.irq)
+        changes.append((get_sim_time("ns"), get_sim_time("step") == rise[0]))
 
 
 def bit(signal):

@@ -7,7 +7,8 @@ import warnings
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from ctl_model import (
@@ -956,6 +957,21 @@ async def test_irq_read_collision(dut):
     assert hits >= 1, "no read acted in the cycle of a completion"
 
 
+async def watch_irq_timing(dut, changes):
+    """Adds (time in ns, whether in the time step of a rising edge of clk) for every change of irq."""
+    rise = [None]
+
+    async def edges():
+        while True:
+            await RisingEdge(dut.clk)
+            rise[0] = get_sim_time("step")
+
+    cocotb.start_soon(edges())
+    while True:
+        await ValueChange(dut.irq)
+        changes.append((get_sim_time("ns"), get_sim_time("step") == rise[0]))
+
+
 @cocotb.test()
 async def test_irq_write_collision(dut):
     """A write of IRQ_EN = 0 or of one to IRQ_STATUS[0] swept over the cycle in which a completion
@@ -965,6 +981,8 @@ async def test_irq_write_collision(dut):
     port = DirectPort(tb)
     records = {}
     tb.hooks.append(record_hook(records))
+    timing = []
+    cocotb.start_soon(watch_irq_timing(dut, timing))
     await tb.write_ok(REG["CTRL"], 1)
     index = 0
 
@@ -1019,6 +1037,8 @@ async def test_irq_write_collision(dut):
     dut._log.info("writes acting in the completion's cycle: %s", hits)
     missed = [case for case, count in hits.items() if not count]
     assert not missed, f"no write acted in the cycle of a completion: {missed}"
+    off_edge = [time for time, on_edge in timing if not on_edge]
+    assert timing and not off_edge, f"{len(timing)} changes of irq, off a rising edge of clk at {off_edge[:5]} ns"
 
 
 async def start_handover(tb, trace, records, index, queued):
