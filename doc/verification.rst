@@ -452,6 +452,16 @@ Registers and queue
        unless one read acts in the completion's cycle.
      - ``test_ctl.test_irq_read_collision``
      - ``irq_read_collision``
+   * - ``irq`` when a write of ``IRQ_EN`` = 0, or of one to ``IRQ_STATUS[0]`` with the bit clear
+       and with it set, acts around the cycle in which a completion sets ``IRQ_STATUS[0]``. Each
+       write is swept over seven cycles, and one of each kind must act in the completion's cycle.
+       ``irq`` is compared in every cycle with ``IRQ_STATUS[0]`` and ``IRQ_EN[0]``, each of which
+       takes a write or a completion from the cycle after it acts, and every change of ``irq``
+       must fall in the time step of a rising clock edge. A zero-delay simulation cannot show a
+       pulse, so the test checks the rule and its timing only. It also passes on the register
+       block of commit 7dd0517, before ``irq`` was driven from a register.
+     - ``test_ctl.test_irq_write_collision``
+     - ``irq_write_collision``
    * - a read of ``STATUS`` or ``QLEVEL`` shows the queue before the pushes and takes of its cycle:
        a push onto 0 and onto 31 entries, the take of a lone entry by the idle sequencer, the take
        of the head at 1 and at 32 entries while a job runs, and a push and a take in one cycle.
@@ -1041,16 +1051,17 @@ product, sum, Gram entry, c and s where the engine rounds. The float64 truth is
 Model tests
 ~~~~~~~~~~~
 
-``make model-test-jev`` runs in ``make test``. It checks that every step of the ordering is a
-set of disjoint pairs and that every pair meets exactly once per sweep for every M from 2 to 64,
-that a rotation leaves the pair orthogonal and its energy unchanged in both arithmetics, the
-sign and c = 1 rules, the load of scaled, conjugated and flushed elements, every reject reason
-and its precedence, the beam rule against a bit-exact recount, the column conversion, the
-model's wide rounding against the bit-exact arithmetic library, and the model against eigh on
-random covariances at S = 15. The checker of the top-level tests is tested on the model's own
-output and on thirteen faults planted in it (a wrong tag, reason, e_max, eigenvalue, order,
-vector, exponent, B_out or fraction, a stray or missing byte, a status bit and a rotation count),
-each of which it must report, and on planted faults of the command order.
+``make model-test-jev`` runs in ``make test``. It checks that every step of the ordering is a set
+of disjoint pairs and that every pair meets exactly once per sweep for every M from 2 to 64, that
+a rotation leaves the pair orthogonal and its energy unchanged in both arithmetics, the sign and
+c = 1 rules, the load of scaled, conjugated and flushed elements, every reject reason and its
+precedence, no record for a misaligned record address whatever reason is reported, the beam rule
+against a bit-exact recount, the column conversion, the model's wide rounding against the
+bit-exact arithmetic library, and the model against eigh on random covariances at S = 15. The
+checker of the top-level tests is tested on the model's own output and on thirteen faults planted
+in it (a wrong tag, reason, e_max, eigenvalue, order, vector, exponent, B_out or fraction, a stray
+or missing byte, a status bit and a rotation count), each of which it must report, and on planted
+faults of the command order.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -1101,6 +1112,14 @@ byte ranges. On every job the testbench checks:
        just above 1/2, at 1 - 2^-17 and just above 1/4 (design review JR-5)
    * - ``test_rejects_then_good``
      - every reject reason, each followed by a good job
+   * - ``test_rejects_misaligned_record``
+     - a rejected job for each reason from 1 to 8 (M = 0 and M = 65, B_max = 0, S = 0, f above
+       one, tau infinite, and R, eigenvector and eigenvalue addresses off 64-byte alignment), each
+       with its record address at 0x...199, and reason 9 alone. Each is followed by a good job,
+       and then all of them are queued before a good job. Every completion must carry REJECTED
+       with the lowest reason, and no byte may be written for a rejected job. With the sequencer
+       of commit 7dd0517 every case of reasons 1 to 8 failed on a two-beat write of 64 bytes at
+       0x...180.
    * - ``test_bus_errors``
      - SLVERR on the descriptor, on R, on the exponent beat and on an element beat of the
        eigenvectors, on the eigenvalues and on the record, each followed by a good job
@@ -1114,6 +1133,12 @@ byte ranges. On every job the testbench checks:
    * - ``test_register_collisions``
      - a write of one to ``IRQ_STATUS[0]``, reads of ``IRQ_STATUS`` and ``COMP_POP``, a push to a
        full queue and a clear of ``ENABLE``, each swept over the cycles around a completion
+   * - ``test_irq_collisions``
+     - the sweeps of ``test_ctl.test_irq_write_collision`` at the engine's ports, with the same
+       checks of ``irq`` in every cycle. The completion's cycle is the one before ``irq`` rises in
+       a reference run, and in every run of the sweep it must stand at the same distance from the
+       record's B response as in the reference run. As in the unit test no pulse can be seen, and
+       the test also passes on the register block of commit 7dd0517.
    * - ``test_reset_mid_sweep``
      - reset in the first sweep of an M = 64 job, ready and valid signals low in reset, a read of
        ``ID`` valid in the first cycle after reset, no write after it, then jobs at M = 40 and 7
@@ -1349,7 +1374,7 @@ so every test runs exactly once and a new test cannot be left out.
      - 1, 5, 5
    * - ``test_jev_top``
      - ``test-jev-sizes``, ``test-jev-corner``, ``test-jev-rest``
-     - 1, 3, 11
+     - 1, 3, 13
    * - ``test_system``, large build
      - ``test-system-traffic``, ``test-system-rest``
      - 3, 3
