@@ -1,8 +1,10 @@
 import itertools
 import random
 
+import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, ValueChange
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam, AxiResp
 
 CLOCK_NS = 2.5
@@ -26,6 +28,38 @@ RESET_LOW = (
     "s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
     "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "irq",
 )
+
+
+def irq_levels(cycles, enable, status, writes, completions):
+    """irq in each of the cycles by the interface rule, from IRQ_EN[0] and IRQ_STATUS[0] in the first
+    of them. writes holds (cycle it acts in, register, value). A write or a completion changes its
+    register from the next cycle, and a completion wins over a write of one to IRQ_STATUS[0]."""
+    levels = {}
+    for cycle in cycles:
+        levels[cycle] = enable & status
+        for acts, addr, value in writes:
+            if acts == cycle and addr == REG_IRQ_EN:
+                enable = value & 1
+            elif acts == cycle and addr == REG_IRQ_STATUS:
+                status &= ~value & 1
+        if cycle in completions:
+            status = 1
+    return levels
+
+
+async def watch_irq_timing(dut, changes):
+    """Adds (time in ns, whether in the time step of a rising edge of clk) for every change of irq."""
+    rise = [None]
+
+    async def edges():
+        while True:
+            await RisingEdge(dut.clk)
+            rise[0] = get_sim_time("step")
+
+    cocotb.start_soon(edges())
+    while True:
+        await ValueChange(dut.irq)
+        changes.append((get_sim_time("ns"), get_sim_time("step") == rise[0]))
 
 
 def bit(signal):
