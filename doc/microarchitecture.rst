@@ -993,7 +993,8 @@ number formats hold for every one of them.
      - UST_ADD_LAT
    * - ``ust_fp_mul``
      - ``clk``, ``a``, ``b``, ``y``
-     - wide a b, 24 x 24 mantissa product
+     - a b, 24 x 24 mantissa product. ``IN_EXP_W`` and ``OUT_EXP_W`` set the exponent width of
+       the operands and of the result (8, or UST_XEXP_W for the extended format).
      - UST_MUL_LAT
    * - ``ust_cadd``
      - ``clk``, ``a`` [63:0], ``b`` [63:0], ``y`` [63:0]
@@ -1006,7 +1007,7 @@ number formats hold for every one of them.
      - UST_CMUL_LAT
    * - ``ust_fp_rsqrt``
      - ``clk``, ``a``, ``y``
-     - 1/sqrt(a) within 2 ulp
+     - 1/sqrt(a) within 2 ulp, in the format of a (``EXP_W`` 8, or UST_XEXP_W)
      - UST_RSQRT_LAT
    * - ``ust_fp_recip_rsqrt``
      - ``clk``, ``a``, ``r``, ``q``, ``q_next``

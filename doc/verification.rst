@@ -625,6 +625,10 @@ Arithmetic
      - ``test_lib.test_mul_x``, ``test_lib.test_add_x``, ``test_lib.test_cmul_x``,
        ``test_lib.test_fms_x``
      - branch coverage of ``ust_fp_add``, ``ust_fp_mul``, ``ust_fp_fms``
+   * - products of two extended operands, and the reciprocal square root of an extended operand
+       within 2 ulp over every exponent, both agreeing with the wide units on widened operands
+     - ``test_lib.test_mul_xx``, ``test_lib.test_rsqrt_x``
+     - branch coverage of ``ust_fp_mul``, ``ust_fp_rsqrt``
    * - log2 within its bound
      - ``test_lib.test_log2``
      - branch coverage of ``ust_fp_log2``

@@ -11,33 +11,37 @@ module ust_fp_mul (
   /* verilator lint_on UNUSEDPARAM */
 
   // A wider result exponent (the solver's UST_XEXP_W) takes every product of two wide
-  // operands, so such a product never flushes or saturates.
+  // operands, so such a product never flushes or saturates. The operands can take the wider
+  // exponent too, with a bias of 2^(IN_EXP_W-1) - 1 as for the result.
+  parameter IN_EXP_W = UST_EXP_W;
   parameter OUT_EXP_W = UST_EXP_W;
 
-  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam IN_W = 1 + IN_EXP_W + UST_WIDE_FRAC_W;
+  localparam SIGN_BIT = IN_W - 1;
   localparam OUT_W = 1 + OUT_EXP_W + UST_WIDE_FRAC_W;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
   localparam HALF_W = MANT_W / 2;
   localparam PART_W = 2 * HALF_W;
   localparam PROD_W = 2 * MANT_W;
-  localparam CALC_W = OUT_EXP_W + 2;
-  localparam PAD_W = CALC_W - UST_EXP_W;
-  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
-  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam CALC_W = (IN_EXP_W > OUT_EXP_W ? IN_EXP_W : OUT_EXP_W) + 2;
+  localparam PAD_W = CALC_W - IN_EXP_W;
+  localparam IN_BIAS = (1 << (IN_EXP_W - 1)) - 1;
+  localparam [IN_EXP_W-1:0] EXP_ZERO = 0;
+  localparam [IN_EXP_W-1:0] EXP_SAT = {IN_EXP_W{1'b1}};
   localparam [OUT_EXP_W-1:0] OUT_SAT = {OUT_EXP_W{1'b1}};
-  localparam signed [CALC_W-1:0] BIAS = 2 * UST_EXP_BIAS - ((1 << (OUT_EXP_W - 1)) - 1);
+  localparam signed [CALC_W-1:0] BIAS = 2 * IN_BIAS - ((1 << (OUT_EXP_W - 1)) - 1);
   localparam signed [CALC_W-1:0] EXP_MAX = (1 << OUT_EXP_W) - 2;
   localparam signed [CALC_W-1:0] EXP_MIN = 1;
 
   input clk;
-  input [UST_WIDE_W-1:0] a;
-  input [UST_WIDE_W-1:0] b;
+  input [IN_W-1:0] a;
+  input [IN_W-1:0] b;
   output [OUT_W-1:0] y;
 
   // operand fields
-  wire [UST_EXP_W-1:0] mul_a_exp = a[SIGN_BIT-1:EXP_LSB];
-  wire [UST_EXP_W-1:0] mul_b_exp = b[SIGN_BIT-1:EXP_LSB];
+  wire [IN_EXP_W-1:0] mul_a_exp = a[SIGN_BIT-1:EXP_LSB];
+  wire [IN_EXP_W-1:0] mul_b_exp = b[SIGN_BIT-1:EXP_LSB];
   wire mul_a_zero = (mul_a_exp == EXP_ZERO);
   wire mul_b_zero = (mul_b_exp == EXP_ZERO);
   wire mul_a_sat = (mul_a_exp == EXP_SAT);

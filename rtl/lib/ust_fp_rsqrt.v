@@ -9,7 +9,12 @@ module ust_fp_rsqrt (
   `include "ust_fmt.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SIGN_BIT = UST_WIDE_W - 1;
+  // The search's sums of squares take the extended exponent (UST_XEXP_W). The result keeps the
+  // operand's format, whose range holds every root.
+  parameter EXP_W = UST_EXP_W;
+
+  localparam WORD_W = 1 + EXP_W + UST_WIDE_FRAC_W;
+  localparam SIGN_BIT = WORD_W - 1;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
   localparam INDEX_W = 8;
@@ -19,21 +24,23 @@ module ust_fp_rsqrt (
   localparam C2_W = 16;
   localparam EVAL_LAT = 5;
   localparam DELAY = UST_RSQRT_LAT - 7;
-  localparam CALC_W = UST_EXP_W + 2;
-  localparam [UST_EXP_W-1:0] EXP_ZERO = 0;
-  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
-  localparam signed [CALC_W-1:0] BIAS = UST_EXP_BIAS;
-  localparam signed [CALC_W-1:0] RESULT_BASE = UST_EXP_BIAS - 1;
+  localparam CALC_W = EXP_W + 2;
+  localparam [EXP_W-1:0] EXP_ZERO = 0;
+  localparam [EXP_W-1:0] EXP_SAT = {EXP_W{1'b1}};
+  localparam signed [CALC_W-1:0] BIAS = (1 << (EXP_W - 1)) - 1;
+  localparam signed [CALC_W-1:0] RESULT_BASE = BIAS - 1;
+  localparam [WORD_W-1:0] Y_ZERO = {WORD_W{1'b0}};
+  localparam [WORD_W-1:0] Y_SAT = {1'b0, EXP_SAT, {UST_WIDE_FRAC_W{1'b0}}};
 
   input clk;
-  input [UST_WIDE_W-1:0] a;
-  output [UST_WIDE_W-1:0] y;
+  input [WORD_W-1:0] a;
+  output [WORD_W-1:0] y;
 
   integer stage;
 
   // operand fields
   wire rsqrt_sign = a[SIGN_BIT];
-  wire [UST_EXP_W-1:0] rsqrt_exp = a[SIGN_BIT-1:EXP_LSB];
+  wire [EXP_W-1:0] rsqrt_exp = a[SIGN_BIT-1:EXP_LSB];
   wire [UST_WIDE_FRAC_W-1:0] rsqrt_frac = a[EXP_LSB-1:0];
   wire rsqrt_nonpos = rsqrt_sign | (rsqrt_exp == EXP_ZERO);
   wire rsqrt_sat = (rsqrt_exp == EXP_SAT);
@@ -112,27 +119,28 @@ module ust_fp_rsqrt (
 
   wire rsqrt_round_up = rsqrt_guard & (rsqrt_sticky | rsqrt_mant[0]);
   wire [MANT_W:0] rsqrt_mant_rnd = {1'b0, rsqrt_mant} + {{MANT_W{1'b0}}, rsqrt_round_up};
-  // the result exponent always lies between 62 and 191, so its top bits are dropped
+  // the result exponent stays well inside the format (62 to 191 for the wide one), so its top
+  // bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [CALC_W-1:0] rsqrt_exp_rnd = rsqrt_exp_norm + $signed(
       {{(CALC_W - 1) {1'b0}}, rsqrt_mant_rnd[MANT_W]}
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [UST_WIDE_W-1:0] rsqrt_y_s7;
+  reg [WORD_W-1:0] rsqrt_y_s7;
 
   always @(posedge clk) begin
     if (rsqrt_nonpos_s6) begin
-      rsqrt_y_s7 <= UST_WIDE_SAT;
+      rsqrt_y_s7 <= Y_SAT;
     end else if (rsqrt_sat_s6) begin
-      rsqrt_y_s7 <= UST_WIDE_ZERO;
+      rsqrt_y_s7 <= Y_ZERO;
     end else begin
-      rsqrt_y_s7 <= {1'b0, rsqrt_exp_rnd[UST_EXP_W-1:0], rsqrt_mant_rnd[UST_WIDE_FRAC_W-1:0]};
+      rsqrt_y_s7 <= {1'b0, rsqrt_exp_rnd[EXP_W-1:0], rsqrt_mant_rnd[UST_WIDE_FRAC_W-1:0]};
     end
   end
 
   // output delay to the fixed latency
-  reg [UST_WIDE_W-1:0] rsqrt_delay[0:DELAY-1];
+  reg [WORD_W-1:0] rsqrt_delay[0:DELAY-1];
 
   always @(posedge clk) begin
     rsqrt_delay[0] <= rsqrt_y_s7;

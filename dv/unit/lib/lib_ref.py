@@ -275,6 +275,33 @@ def mul_x(a, b):
     return x_finish(exact(a) * exact(b))
 
 
+def mul_xx(a, b):
+    """Product of two extended operands rounded once into the extended format."""
+    if x_kind(a) == "zero" or x_kind(b) == "zero":
+        return 0
+    if x_kind(a) == "sat" or x_kind(b) == "sat":
+        return x_saturated((a ^ b) >> X_SIGN_SHIFT)
+    return x_finish(x_exact(a) * x_exact(b))
+
+
+def x_rsqrt_error(a, y):
+    """Distance of an extended y from 1/sqrt(a) in ulp of the exact result, for positive finite a."""
+    with localcontext() as ctx:
+        ctx.prec = 60
+        value = x_exact(a)
+        want = 1 / (Decimal(value.numerator) / Decimal(value.denominator)).sqrt()
+        got = Decimal(x_exact(y).numerator) / Decimal(x_exact(y).denominator)
+        binade = math.floor(want.ln() / Decimal(2).ln())
+        while Decimal(2) ** binade > want:
+            binade -= 1
+        while Decimal(2) ** (binade + 1) <= want:
+            binade += 1
+        # at a power of two the smaller ulp is taken
+        if x_kind(y) == "num":
+            binade = min(binade, x_split(y)[1] - X_BIAS)
+        return float(abs(got - want) / Decimal(2) ** (binade - 23))
+
+
 def add_x(a, b):
     if x_kind(a) == "sat":
         return x_saturated(a >> X_SIGN_SHIFT)

@@ -58,6 +58,13 @@ module tb_lib;
   reg [UST_WIDE_W-1:0] mulx_b;
   wire [UST_XWIDE_W-1:0] mulx_y;
 
+  reg [UST_XWIDE_W-1:0] mulxx_a;
+  reg [UST_XWIDE_W-1:0] mulxx_b;
+  wire [UST_XWIDE_W-1:0] mulxx_y;
+
+  reg [UST_XWIDE_W-1:0] rsqrtx_a;
+  wire [UST_XWIDE_W-1:0] rsqrtx_y;
+
   reg [UST_XWIDE_W-1:0] addx_a;
   reg [UST_XWIDE_W-1:0] addx_b;
   wire [UST_XWIDE_W-1:0] addx_y;
@@ -159,6 +166,25 @@ module tb_lib;
       .a  (mulx_a),
       .b  (mulx_b),
       .y  (mulx_y)
+  );
+
+  // extended operands too, as the search builds them
+  ust_fp_mul #(
+      .IN_EXP_W (UST_XEXP_W),
+      .OUT_EXP_W(UST_XEXP_W)
+  ) u_mul_xx (
+      .clk(clk),
+      .a  (mulxx_a),
+      .b  (mulxx_b),
+      .y  (mulxx_y)
+  );
+
+  ust_fp_rsqrt #(
+      .EXP_W(UST_XEXP_W)
+  ) u_rsqrt_x (
+      .clk(clk),
+      .a  (rsqrtx_a),
+      .y  (rsqrtx_y)
   );
 
   ust_fp_add #(

@@ -617,6 +617,100 @@ async def test_mul_x(dut):
     tally.done()
 
 
+def x_rsqrt_model(a):
+    """ust_fp_rsqrt at the extended exponent, from the same table as ust_fp.fp_rsqrt."""
+    sign, exp, frac = lib_ref.x_split(a)
+    if sign or exp == 0:
+        return lib_ref.x_saturated(0)
+    if exp == lib_ref.X_SAT_EXP:
+        return 0
+    index = ((1 - (exp & 1)) << 7) | (frac >> 16)
+    value = ust_fp._quadratic(ust_fp._table("ust_fp_rsqrt_table")[index], frac & 0xFFFF, 16)
+    half = (exp - lib_ref.X_BIAS) >> 1
+    return lib_ref.x_finish(Fraction(value, 1 << 30) / Fraction(2) ** half)
+
+
+@cocotb.test()
+async def test_mul_xx(dut):
+    rng = random.Random(59)
+    top = lib_ref.X_SAT_EXP - 1
+    specials = [0, x_word(1, 0, 5), x_word(0, lib_ref.X_SAT_EXP, 0), x_word(1, lib_ref.X_SAT_EXP, 7),
+                x_word(0, 1, 0), x_word(1, 1, 0x7F_FFFF), x_word(0, top, 0x7F_FFFF), x_word(0, 511, 0),
+                x_word(1, 511, 0x40_0000), x_word(0, 255, 0x12345), x_word(0, 767, 0x54321)]
+    vectors = [(a, b) for a in specials for b in specials]
+    # products that flush, saturate or land next to either end
+    for _ in range(2000):
+        vectors.append((random_x(rng, 1, 300, 0.0), random_x(rng, 1, 300, 0.0)))
+        vectors.append((random_x(rng, 700, top, 0.0), random_x(rng, 700, top, 0.0)))
+        a = random_x(rng, 1, top, 0.0)
+        exp = lib_ref.x_split(a)[1]
+        target = rng.choice([1, 2, top - 1, top])
+        low = min(top, max(1, target - exp + 510))
+        vectors.append((a, random_x(rng, low, min(top, max(1, target - exp + 512)), 0.0)))
+    vectors += [(random_x(rng), random_x(rng)) for _ in range(4000)]
+    # ties and widened wide operands, which must give the product of the wide multiplier
+    widened = [product_tie(rng) for _ in range(500)]
+    widened += [(random_wide(rng), random_wide(rng)) for _ in range(1000)]
+    vectors += [(lib_ref.x_from_wide(a), lib_ref.x_from_wide(b)) for a, b in widened]
+    await start(dut)
+    results = await stream(dut, [dut.mulxx_a, dut.mulxx_b], [dut.mulxx_y], vectors, MUL_LAT)
+    tally = Tally(dut, "ust_fp_mul, extended operands")
+    for (a, b), (y,) in zip(vectors, results):
+        want = lib_ref.mul_xx(a, b)
+        tally.check((a, b), y, want, want)
+    start_widened = len(vectors) - len(widened)
+    for (a, b), (y,) in zip(widened, results[start_widened:]):
+        want = lib_ref.mul_x(a, b)
+        tally.check((a, b), y, want, want, "widened")
+    tally.done()
+
+
+@cocotb.test()
+async def test_rsqrt_x(dut):
+    rng = random.Random(61)
+    top = lib_ref.X_SAT_EXP - 1
+    vectors = [(x_word(0, exp, frac),) for exp in range(1, top + 1) for frac in (0, 0x7F_FFFF)]
+    for exp in (300, 301, 700, 701):
+        for segment in range(128):
+            vectors.append((x_word(0, exp, segment << 16),))
+            vectors.append((x_word(0, exp, (segment << 16) | 0xFFFF),))
+    vectors += [(random_x(rng, 1, top, 0.0) & ~(1 << lib_ref.X_SIGN_SHIFT),) for _ in range(4000)]
+    specials = [0, x_word(1, 0, 3), x_word(1, 511, 0), x_word(1, top, 5), x_word(0, lib_ref.X_SAT_EXP, 0),
+                x_word(1, lib_ref.X_SAT_EXP, 0), x_word(0, lib_ref.X_SAT_EXP, 0x12345)]
+    vectors += [(v,) for v in specials]
+    # wide operands, widened, give the wide root widened
+    wide_inputs = [(wide(0, rng.randint(1, 254), rng.getrandbits(23)),) for _ in range(1000)]
+    vectors += [(lib_ref.x_from_wide(a),) for (a,) in wide_inputs]
+    await start(dut)
+    results = await stream(dut, [dut.rsqrtx_a], [dut.rsqrtx_y], vectors, RSQRT_LAT)
+    count = worst = 0
+    errors = []
+    for (a,), (y,) in zip(vectors, results):
+        count += 1
+        sign, exp, _ = lib_ref.x_split(a)
+        if y != x_rsqrt_model(a):
+            errors.append(f"rsqrt_x({a:#x}) = {y:#x}, model gives {x_rsqrt_model(a):#x}")
+        if sign or exp == 0:
+            if y != lib_ref.x_saturated(0):
+                errors.append(f"rsqrt_x({a:#x}) = {y:#x}, expected saturation")
+        elif exp == lib_ref.X_SAT_EXP:
+            if y != 0:
+                errors.append(f"rsqrt_x({a:#x}) = {y:#x}, expected zero")
+        else:
+            error = lib_ref.x_rsqrt_error(a, y)
+            worst = max(worst, error)
+            if y >> lib_ref.X_SIGN_SHIFT or lib_ref.x_kind(y) != "num" or error > 2.0:
+                errors.append(f"rsqrt_x({a:#x}) = {y:#x}, {error:.3f} ulp")
+    for (a,), (y,) in zip(wide_inputs, results[len(vectors) - len(wide_inputs):]):
+        if y != lib_ref.x_from_wide(ust_fp.fp_rsqrt(a)):
+            errors.append(f"rsqrt_x of wide {a:#x} = {y:#x}, wide root {ust_fp.fp_rsqrt(a):#x}")
+    dut._log.info(f"ust_fp_rsqrt, extended: {count} vectors, largest error {worst:.3f} ulp, "
+                  f"{len(errors)} failures")
+    for line in errors[:20]:
+        dut._log.error(line)
+    assert count > 0 and not errors
+
+
 @cocotb.test()
 async def test_add_x(dut):
     rng = random.Random(43)
