@@ -351,8 +351,8 @@ two cycles apart. The job context must hold while probes are in flight.
      - 2
      - slot of the probe that finished
    * - ``chol_ynorm``, ``chol_xnorm``
-     - 32 each
-     - ||Y||_F^2 and ||X||_F^2
+     - 34 each
+     - ||Y||_F^2 and ||X||_F^2, extended format
    * - ``chol_infeasible``
      - 1
      - a pivot failed its relative test, a value the probe wrote or landed saturated, or
@@ -363,12 +363,16 @@ two cycles apart. The job context must hold while probes are in flight.
    * - ``chol_min_diag``
      - 32
      - smallest diagonal element of B over the present rows from 0 to the first failing row
-   * - ``chol_trace``, ``chol_max_diag``, ``chol_dnorm``
-     - 32 each
-     - tr(B), the largest diagonal element of B, ||D||_F^2 of the present rows
+   * - ``chol_trace``, ``chol_dnorm``
+     - 34 each
+     - tr(B) and ||D||_F^2 of the present rows, extended format
+   * - ``chol_max_diag``
+     - 32
+     - the largest diagonal element of B over the present rows
 
 ``chol_infeasible`` covers the solver's part of the infeasibility rule of the interface
-specification ("Multiplier search"), and ``ust_pwr`` adds a saturated p and ||Y||_F^2 > 2^16 P.
+specification ("Multiplier search"). ``ust_pwr`` adds a norm or p above the largest finite wide
+value, whether or not ``chol_infeasible`` is set, and ||Y||_F^2 > 2^16 P.
 When no pivot fails, ``chol_min_diag`` is the smallest diagonal element over all present rows,
 and saturation when every row is absent. Absent layers (a zero diagonal of B) are solved as the
 interface specification has them, so ``ust_pwr`` forms its bounds from these results with no
@@ -379,10 +383,46 @@ end, and no probe is ever started into it. Before an incumbent exists it names s
 neither probe 0 nor the first rounds use. At ``pwr_done`` it names the slot whose X the VX op
 reads. ``ctl_pwr_start`` runs the search and ``pwr_done`` returns ``pwr_mu``,
 ``pwr_mu0_infeasible`` and ``pwr_search_fail``. The bound tr(B) (sqrt(p(0)/P) - 1) lowers
-mu_hi only when it is positive. ``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes
-``mac_pv`` and pulses ``pwr_scale_done`` with ``pwr_scale_run`` and ``pwr_scale`` =
-sqrt(P / p), formed as (P rsqrt(P)) rsqrt(p) so that it cannot underflow early, or 1.0 when no
-pass runs. A pass runs when p is positive and either the force input is set or p > P.
+mu_hi only when it is positive.
+
+``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes the power p from ``mac_pv`` (34 bits,
+extended format) and pulses ``pwr_scale_done`` with the results below. A pass runs when p is
+positive and either the force input is set or p > P. The factor f = sqrt(P / p) is formed as
+(P rsqrt(P)) rsqrt(p) at the extended range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - no pass
+     - f in the wide range
+     - f below 2^-126, or 2^128 and above
+   * - ``pwr_scale_run``
+     - 0
+     - 1
+     - 1
+   * - ``pwr_scale``
+     - 1.0
+     - f
+     - 2^e, e = half the unbiased exponent of f rounded toward zero
+   * - ``pwr_scale_second``
+     - 1.0
+     - 1.0
+     - f 2^-e
+   * - ``pwr_scale_split``
+     - 0
+     - 0
+     - 1
+
+f lies between about 2^-197 and 2^190, so both factors of a split are wide values and the split
+is exact.
+
+The scalars of the search are held in the extended format. ||Y||_F^2, ||X||_F^2, ||D||_F^2, tr(B)
+and p arrive in it, and P, mu and the diagonal of B are widened exactly. The evaluator and the
+bound units take extended operands and give extended results, so p, the bounds and f never flush
+or saturate, and the comparisons with P and 2^16 P are made at that range. Only mu_lo, mu_hi and
+the factors are converted to wide. The conversion keeps the fraction, so it is exact inside the
+wide range, gives +0 below it and saturation above it.
 
 Every probe is evaluated on a multiplier and an adder of the evaluator's own. The evaluation of
 p = ||Y||_F^2 - mu ||X||_F^2 starts in the cycle of ``chol_done`` and accepts one probe a cycle, and
@@ -403,7 +443,8 @@ one unit, and the units keep several in flight.
    * - p(0), when probe 0 is feasible and over budget
      - p(0)/P, its square root, tr(B) (sqrt(p(0)/P) - 1), (p(0) - P) / (2 ||X_0||_F^2)
    * - ``ctl_pwr_scale_start`` with a pass
-     - rsqrt(p) and rsqrt(P) together, then P rsqrt(P), then the product
+     - rsqrt(p) and rsqrt(P) together, then P rsqrt(P), then the product f, whose split adds no
+       cycle
 
 Each operation takes the operands, and rounds, that a serial evaluation in the order of the
 interface specification would. The first round starts about 37 cycles after p(0). A round is

@@ -15,6 +15,8 @@ module ust_pwr (
     pwr_scale_done,
     pwr_scale_run,
     pwr_scale,
+    pwr_scale_second,
+    pwr_scale_split,
     pwr_chol_start,
     pwr_chol_slot,
     pwr_chol_mu,
@@ -38,17 +40,24 @@ module ust_pwr (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam W = UST_WIDE_W;
+  localparam XW = UST_XWIDE_W;
+  localparam XE_W = UST_XEXP_W;
+  localparam FRAC_W = UST_WIDE_FRAC_W;
   localparam SLOT_W = UST_SLOT_W;
   localparam SLOTS = UST_SLOTS;
 
-  // scalar constants
-  localparam [W-1:0] C_QUARTER = 32'h3e80_0000;
-  localparam [W-1:0] C_HALF = 32'h3f00_0000;
-  localparam [W-1:0] C_NEG_ONE = 32'hbf80_0000;
-  localparam [W-1:0] C_2P16 = 32'h4780_0000;
-  localparam [W-1:0] C_2M13 = 32'h3900_0000;
-  localparam [W-1:0] C_2M14 = 32'h3880_0000;
-  localparam [W-1:0] C_2M24 = 32'h3380_0000;
+  // extended exponent fields of the wide range and of the scalar constants
+  localparam [XE_W-1:0] XE_REBIAS = UST_XEXP_BIAS - UST_EXP_BIAS;
+  localparam [XE_W-1:0] XE_WIDE_MIN = UST_XEXP_BIAS - UST_EXP_BIAS + 1;
+  localparam [XE_W-1:0] XE_WIDE_MAX = UST_XEXP_BIAS + UST_EXP_BIAS;
+  localparam [XE_W-1:0] XE_SAT = {XE_W{1'b1}};
+  localparam [XW-1:0] C_QUARTER = {1'b0, 10'd509, {FRAC_W{1'b0}}};
+  localparam [XW-1:0] C_HALF = {1'b0, 10'd510, {FRAC_W{1'b0}}};
+  localparam [XW-1:0] C_NEG_ONE = {1'b1, 10'd511, {FRAC_W{1'b0}}};
+  localparam [XW-1:0] C_2P16 = {1'b0, 10'd527, {FRAC_W{1'b0}}};
+  localparam [XW-1:0] C_2M13 = {1'b0, 10'd498, {FRAC_W{1'b0}}};
+  localparam [XW-1:0] C_2M14 = {1'b0, 10'd497, {FRAC_W{1'b0}}};
+  localparam [XW-1:0] C_2M24 = {1'b0, 10'd487, {FRAC_W{1'b0}}};
 
   // bound and scale operations, lowest index first where two want one unit
   localparam OP_W = 5;
@@ -110,24 +119,26 @@ module ust_pwr (
   output reg [SLOT_W-1:0] pwr_x_slot;
   input ctl_pwr_scale_start;
   input ctl_pwr_scale_force;
-  input [W-1:0] mac_pv;
+  input [XW-1:0] mac_pv;
   output reg pwr_scale_done;
   output reg pwr_scale_run;
   output reg [W-1:0] pwr_scale;
+  output reg [W-1:0] pwr_scale_second;
+  output reg pwr_scale_split;
   output pwr_chol_start;
   output [SLOT_W-1:0] pwr_chol_slot;
   output [W-1:0] pwr_chol_mu;
   input chol_ready;
   input chol_done;
   input [SLOT_W-1:0] chol_done_slot;
-  input [W-1:0] chol_ynorm;
-  input [W-1:0] chol_xnorm;
+  input [XW-1:0] chol_ynorm;
+  input [XW-1:0] chol_xnorm;
   input chol_infeasible;
   input chol_pivot_fail;
   input [W-1:0] chol_min_diag;
-  input [W-1:0] chol_trace;
+  input [XW-1:0] chol_trace;
   input [W-1:0] chol_max_diag;
-  input [W-1:0] chol_dnorm;
+  input [XW-1:0] chol_dnorm;
 
   // a < b on wide patterns, zero of either sign equal to zero
   function wide_lt;
@@ -152,17 +163,76 @@ module ust_pwr (
     end
   endfunction
 
-  function wide_sat;
-    input [UST_EXP_W-1:0] exponent;
+  // a < b on extended patterns, as wide_lt
+  function ext_lt;
+    input [XW-1:0] a;
+    input [XW-1:0] b;
+    reg a_zero;
+    reg b_zero;
+    reg a_neg;
+    reg b_neg;
+    reg [XW-2:0] a_mag;
+    reg [XW-2:0] b_mag;
     begin
-      wide_sat = (exponent == {UST_EXP_W{1'b1}});
+      a_zero = (a[XW-2:FRAC_W] == {XE_W{1'b0}});
+      b_zero = (b[XW-2:FRAC_W] == {XE_W{1'b0}});
+      a_neg  = a[XW-1] & ~a_zero;
+      b_neg  = b[XW-1] & ~b_zero;
+      a_mag  = a_zero ? {(XW - 1) {1'b0}} : a[XW-2:0];
+      b_mag  = b_zero ? {(XW - 1) {1'b0}} : b[XW-2:0];
+      if (a_neg != b_neg) ext_lt = a_neg;
+      else if (a_neg) ext_lt = (a_mag > b_mag);
+      else ext_lt = (a_mag < b_mag);
     end
   endfunction
 
-  function wide_pos;
-    input [W-1:0] x;
+  function ext_pos;
+    input [XW-1:0] x;
     begin
-      wide_pos = ~x[W-1] & (x[W-2:UST_WIDE_FRAC_W] != {UST_EXP_W{1'b0}});
+      ext_pos = ~x[XW-1] & (x[XW-2:FRAC_W] != {XE_W{1'b0}});
+    end
+  endfunction
+
+  // magnitude above the largest finite wide value, which counts as saturated
+  function ext_over;
+    input [XE_W-1:0] exponent;
+    begin
+      ext_over = (exponent > XE_WIDE_MAX);
+    end
+  endfunction
+
+  // exponent field of a wide value at the extended range, zero and saturation kept
+  function [XE_W-1:0] widen_exp;
+    input [UST_EXP_W-1:0] exponent;
+    begin
+      if (exponent == {UST_EXP_W{1'b0}}) widen_exp = {XE_W{1'b0}};
+      else if (exponent == {UST_EXP_W{1'b1}}) widen_exp = XE_SAT;
+      else widen_exp = {2'b00, exponent} + XE_REBIAS;
+    end
+  endfunction
+
+  // exact, and canonical for zero and saturation
+  function [XW-1:0] widen;
+    input [W-1:0] x;
+    reg zero;
+    reg special;
+    begin
+      zero = (x[W-2:FRAC_W] == {UST_EXP_W{1'b0}});
+      special = zero || (x[W-2:FRAC_W] == {UST_EXP_W{1'b1}});
+      widen = {x[W-1] & ~zero, widen_exp(x[W-2:FRAC_W]), special ? {FRAC_W{1'b0}} : x[FRAC_W-1:0]};
+    end
+  endfunction
+
+  // the fraction is kept, so a value inside the wide range converts exactly, one below it gives +0
+  // and one above it saturates
+  function [W-1:0] narrow;
+    input [XW-1:0] x;
+    reg [XE_W-1:0] exponent;
+    begin
+      exponent = x[XW-2:FRAC_W];
+      if (exponent < XE_WIDE_MIN) narrow = {W{1'b0}};
+      else if (exponent > XE_WIDE_MAX) narrow = {x[XW-1], {UST_EXP_W{1'b1}}, {FRAC_W{1'b0}}};
+      else narrow = {x[XW-1], exponent[UST_EXP_W-1:0] - XE_REBIAS[UST_EXP_W-1:0], x[FRAC_W-1:0]};
     end
   endfunction
 
@@ -196,14 +266,15 @@ module ust_pwr (
   reg pwr_scale_go;
   reg pwr_mu_zero;
 
-  // scalars
-  reg [W-1:0] pwr_p0;
-  reg [W-1:0] pwr_x0;
-  reg [W-1:0] pwr_trace;
-  reg [W-1:0] pwr_max_diag;
-  reg [W-1:0] pwr_min_diag;
-  reg [W-1:0] pwr_dnorm;
-  reg [W-1:0] pwr_pv;
+  // scalars, at the extended range
+  reg [XW-1:0] pwr_job_p;
+  reg [XW-1:0] pwr_p0;
+  reg [XW-1:0] pwr_x0;
+  reg [XW-1:0] pwr_trace;
+  reg [XW-1:0] pwr_max_diag;
+  reg [XW-1:0] pwr_min_diag;
+  reg [XW-1:0] pwr_dnorm;
+  reg [XW-1:0] pwr_pv;
   reg pwr_feas0;
   reg pwr_pivot0;
 
@@ -220,7 +291,7 @@ module ust_pwr (
 
   // probe slots
   reg [W-1:0] slot_mu[0:SLOTS-1];
-  reg [W-1:0] slot_ynorm[0:SLOTS-1];
+  reg [XW-1:0] slot_ynorm[0:SLOTS-1];
   reg [SLOTS-1:0] slot_inf;
   reg [SLOTS-1:0] slot_eval;
   reg [SLOTS-1:0] slot_ok;
@@ -231,8 +302,8 @@ module ust_pwr (
   reg op_scale;
   reg [OPS-1:0] op_issued;
   reg [OPS-1:0] op_done;
-  reg [W-1:0] op_y[0:OPS-1];
-  wire [W-1:0] pwr_p16 = op_y[OP_P16];
+  reg [XW-1:0] op_y[0:OPS-1];
+  wire [XW-1:0] pwr_p16 = op_y[OP_P16];
   wire op_tangent = (pwr_state == ST_ARITH) && pwr_feas0;
 
   reg [OPS-1:0] op_want;
@@ -277,18 +348,18 @@ module ust_pwr (
       (op_done[OP_RAISE] && op_done[OP_LOF]));
 
   // operands
-  reg [W-1:0] mul_a;
-  reg [W-1:0] mul_b;
-  reg [W-1:0] add_a;
-  reg [W-1:0] add_b;
-  reg [W-1:0] rsq_a;
+  reg [XW-1:0] mul_a;
+  reg [XW-1:0] mul_b;
+  reg [XW-1:0] add_a;
+  reg [XW-1:0] add_b;
+  reg [XW-1:0] rsq_a;
 
   always @(*) begin
     mul_a = op_y[OP_SCX];
     mul_b = op_y[OP_SCR];
     case (mul_op)
       OP_P16: begin
-        mul_a = ctl_job_p;
+        mul_a = pwr_job_p;
         mul_b = C_2P16;
       end
       OP_INVP: begin
@@ -336,7 +407,7 @@ module ust_pwr (
         mul_b = pwr_pivot0 ? C_2M14 : C_2M24;
       end
       OP_SCX: begin
-        mul_a = ctl_job_p;
+        mul_a = pwr_job_p;
         mul_b = op_y[OP_SCRP];
       end
       default: begin
@@ -352,7 +423,7 @@ module ust_pwr (
       add_b = C_NEG_ONE;
     end else begin
       add_a = pwr_p0;
-      add_b = {~ctl_job_p[W-1], ctl_job_p[W-2:0]};
+      add_b = {~pwr_job_p[XW-1], pwr_job_p[XW-2:0]};
     end
   end
 
@@ -361,25 +432,25 @@ module ust_pwr (
       OP_RR:   rsq_a = op_y[OP_RATIO];
       OP_RX:   rsq_a = pwr_x0;
       OP_SCR:  rsq_a = pwr_pv;
-      default: rsq_a = ctl_job_p;
+      default: rsq_a = pwr_job_p;
     endcase
   end
 
   // units, each with the operation it carries
-  reg [W-1:0] mul_a_s1;
-  reg [W-1:0] mul_b_s1;
-  reg [W-1:0] add_a_s1;
-  reg [W-1:0] add_b_s1;
-  reg [W-1:0] rsq_a_s1;
+  reg [XW-1:0] mul_a_s1;
+  reg [XW-1:0] mul_b_s1;
+  reg [XW-1:0] add_a_s1;
+  reg [XW-1:0] add_b_s1;
+  reg [XW-1:0] rsq_a_s1;
   reg [UST_MUL_LAT:0] mul_pipe_valid;
   reg [UST_ADD_LAT:0] add_pipe_valid;
   reg [UST_RSQRT_LAT:0] rsq_pipe_valid;
   reg [OP_W-1:0] mul_pipe_op[0:UST_MUL_LAT];
   reg [OP_W-1:0] add_pipe_op[0:UST_ADD_LAT];
   reg [OP_W-1:0] rsq_pipe_op[0:UST_RSQRT_LAT];
-  wire [W-1:0] mul_y;
-  wire [W-1:0] add_y;
-  wire [W-1:0] rsq_y;
+  wire [XW-1:0] mul_y;
+  wire [XW-1:0] add_y;
+  wire [XW-1:0] rsq_y;
   wire mul_ret = mul_pipe_valid[UST_MUL_LAT];
   wire add_ret = add_pipe_valid[UST_ADD_LAT];
   wire rsq_ret = rsq_pipe_valid[UST_RSQRT_LAT];
@@ -389,21 +460,28 @@ module ust_pwr (
   wire op_quiet = (op_ready == {OPS{1'b0}}) && !(|mul_pipe_valid) && !(|add_pipe_valid) &&
       !(|rsq_pipe_valid);
 
-  ust_fp_mul u_mul (
+  ust_fp_mul #(
+      .IN_EXP_W (UST_XEXP_W),
+      .OUT_EXP_W(UST_XEXP_W)
+  ) u_mul (
       .clk(clk),
       .a  (mul_a_s1),
       .b  (mul_b_s1),
       .y  (mul_y)
   );
 
-  ust_fp_add u_add (
+  ust_fp_add #(
+      .EXP_W(UST_XEXP_W)
+  ) u_add (
       .clk(clk),
       .a  (add_a_s1),
       .b  (add_b_s1),
       .y  (add_y)
   );
 
-  ust_fp_rsqrt u_rsqrt (
+  ust_fp_rsqrt #(
+      .EXP_W(UST_XEXP_W)
+  ) u_rsqrt (
       .clk(clk),
       .a  (rsq_a_s1),
       .y  (rsq_y)
@@ -411,39 +489,48 @@ module ust_pwr (
 
   // probe evaluation, p = ||Y||^2 - mu ||X||^2, on units of its own
   reg [W-1:0] ev_mu_s1;
-  reg [W-1:0] ev_x_s1;
-  reg [W-1:0] ev_y_s4;
+  reg [XW-1:0] ev_x_s1;
+  reg [XW-1:0] ev_y_s4;
   reg [EV_LAT-1:0] ev_valid;
   reg [SLOT_W-1:0] ev_pipe_slot[0:EV_LAT-1];
-  wire [W-1:0] ev_mul_y;
-  wire [W-1:0] ev_add_y;
+  wire [XW-1:0] ev_mul_y;
+  wire [XW-1:0] ev_add_y;
 
-  ust_fp_mul u_ev_mul (
+  // mu is widened at the multiplier, where only the exponent sum sees it. The fraction passes
+  // unchanged, because the multiplier reads zero and saturation from the exponent alone.
+  wire [XW-1:0] ev_mu_x = {ev_mu_s1[W-1], widen_exp(ev_mu_s1[W-2:FRAC_W]), ev_mu_s1[FRAC_W-1:0]};
+
+  ust_fp_mul #(
+      .IN_EXP_W (UST_XEXP_W),
+      .OUT_EXP_W(UST_XEXP_W)
+  ) u_ev_mul (
       .clk(clk),
-      .a  (ev_mu_s1),
+      .a  (ev_mu_x),
       .b  (ev_x_s1),
       .y  (ev_mul_y)
   );
 
   // the product goes into the adder straight from the multiplier's output register
-  ust_fp_add u_ev_add (
+  ust_fp_add #(
+      .EXP_W(UST_XEXP_W)
+  ) u_ev_add (
       .clk(clk),
       .a  (ev_y_s4),
-      .b  ({~ev_mul_y[W-1], ev_mul_y[W-2:0]}),
+      .b  ({~ev_mul_y[XW-1], ev_mul_y[XW-2:0]}),
       .y  (ev_add_y)
   );
 
   wire ev_take_y = ev_valid[UST_MUL_LAT-1];
   wire ev_finish = ev_valid[EV_LAT-1];
   wire [SLOT_W-1:0] ev_slot = ev_pipe_slot[EV_LAT-1];
-  wire [W-1:0] ev_ynorm = slot_ynorm[ev_slot];
-  wire [W-1:0] ev_p = ev_add_y;
-  wire ev_feasible = !slot_inf[ev_slot] && !wide_sat(
-      ev_p[W-2:UST_WIDE_FRAC_W]
-  ) && !wide_lt(
+  wire [XW-1:0] ev_ynorm = slot_ynorm[ev_slot];
+  wire [XW-1:0] ev_p = ev_add_y;
+  wire ev_feasible = !slot_inf[ev_slot] && !ext_over(
+      ev_p[XW-2:FRAC_W]
+  ) && !ext_lt(
       pwr_p16, ev_ynorm
   );
-  wire ev_ok = ev_feasible && !wide_lt(ctl_job_p, ev_p);
+  wire ev_ok = ev_feasible && !ext_lt(pwr_job_p, ev_p);
 
   // probe issue
   wire round_issue = (pwr_state == ST_ROUND) && (pwr_issued != 2'd3);
@@ -501,6 +588,25 @@ module ust_pwr (
     quarter_low <= pwr_span[1] & pwr_span[0];
   end
 
+  // A factor outside the wide range is applied as 2^e and then f 2^-e, with e half its unbiased
+  // exponent rounded toward zero. f lies between about 2^-197 and 2^190, so both are wide.
+  wire [XW-1:0] scale_factor = op_y[OP_SCS];
+  wire [XE_W-1:0] scale_exp = scale_factor[XW-2:FRAC_W];
+  wire scale_split = (scale_exp != {XE_W{1'b0}}) && ((scale_exp < XE_WIDE_MIN) ||
+      (scale_exp > XE_WIDE_MAX));
+  wire signed [XE_W:0] scale_unbiased = $signed({1'b0, scale_exp}) - UST_XEXP_BIAS;
+  wire signed [XE_W:0] scale_toward_zero = {{XE_W{1'b0}}, scale_unbiased[XE_W]};
+  wire signed [XE_W:0] scale_half = (scale_unbiased + scale_toward_zero) >>> 1;
+  // both exponents lie inside the wide range, so their top bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [XE_W:0] scale_first_exp = scale_half + UST_EXP_BIAS;
+  wire signed [XE_W:0] scale_second_exp = scale_unbiased - scale_half + UST_EXP_BIAS;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [W-1:0] scale_first = {1'b0, scale_first_exp[UST_EXP_W-1:0], {FRAC_W{1'b0}}};
+  wire [W-1:0] scale_second = {
+    scale_factor[XW-1], scale_second_exp[UST_EXP_W-1:0], scale_factor[FRAC_W-1:0]
+  };
+
   integer stage;
   integer q;
 
@@ -521,6 +627,7 @@ module ust_pwr (
       pwr_x_slot <= {SLOT_W{1'b0}};
       pwr_scale_done <= 1'b0;
       pwr_scale_run <= 1'b0;
+      pwr_scale_split <= 1'b0;
       slot_eval <= {SLOTS{1'b0}};
       slot_ok <= {SLOTS{1'b0}};
       slot_inf <= {SLOTS{1'b0}};
@@ -576,7 +683,8 @@ module ust_pwr (
         slot_eval[pwr_chol_slot] <= 1'b0;
       end
       if (chol_done) begin
-        slot_inf[chol_done_slot] <= chol_infeasible;
+        slot_inf[chol_done_slot] <= chol_infeasible | ext_over(chol_ynorm[XW-2:FRAC_W]) |
+            ext_over(chol_xnorm[XW-2:FRAC_W]);
       end
       if (ev_finish) begin
         slot_eval[ev_slot] <= 1'b1;
@@ -601,12 +709,14 @@ module ust_pwr (
             // no incumbent yet, so name the one slot that probe 0 and the rounds leave alone
             pwr_x_slot <= SPARE_SLOT;
           end else if (ctl_pwr_scale_start) begin
-            if (wide_pos(mac_pv) && (ctl_pwr_scale_force || wide_lt(ctl_job_p, mac_pv))) begin
+            // the op flags are cleared with or without a pass, so the compare does not reach them
+            op_issued <= {OPS{1'b0}};
+            op_done <= {OPS{1'b0}};
+            pwr_scale_split <= 1'b0;
+            if (ext_pos(mac_pv) && (ctl_pwr_scale_force || ext_lt(widen(ctl_job_p), mac_pv))) begin
               pwr_scale_go <= 1'b1;
               pwr_state <= ST_SCALE;
               op_scale <= 1'b1;
-              op_issued <= {OPS{1'b0}};
-              op_done <= {OPS{1'b0}};
             end else begin
               pwr_scale_go <= 1'b0;
               pwr_state <= ST_SCALE_DONE;
@@ -622,6 +732,7 @@ module ust_pwr (
             pwr_state <= ST_IDLE;
             pwr_scale_done <= 1'b1;
             pwr_scale_run <= 1'b1;
+            pwr_scale_split <= scale_split;
           end
         end
         ST_PROBE0: begin
@@ -740,31 +851,38 @@ module ust_pwr (
     end
     if (chol_done && pwr_state == ST_PROBE0_WAIT) begin
       pwr_trace <= chol_trace;
-      pwr_max_diag <= chol_max_diag;
-      pwr_min_diag <= chol_min_diag;
+      pwr_max_diag <= widen(chol_max_diag);
+      pwr_min_diag <= widen(chol_min_diag);
       pwr_dnorm <= chol_dnorm;
       pwr_x0 <= chol_xnorm;
     end
     if (ev_finish && pwr_state == ST_PROBE0_WAIT) begin
       pwr_p0 <= ev_p;
     end
+    if (pwr_state == ST_IDLE && (ctl_pwr_start || ctl_pwr_scale_start)) begin
+      pwr_job_p <= widen(ctl_job_p);
+    end
     if (pwr_state == ST_IDLE && ctl_pwr_scale_start) begin
       pwr_pv <= mac_pv;
       pwr_scale <= UST_WIDE_ONE;
+      pwr_scale_second <= UST_WIDE_ONE;
     end
     if (pwr_state == ST_SCALE && op_done[OP_SCS]) begin
-      pwr_scale <= op_y[OP_SCS];
+      pwr_scale <= scale_split ? scale_first : narrow(op_y[OP_SCS]);
+      if (scale_split) pwr_scale_second <= scale_second;
     end
 
-    // initial bracket
+    // initial bracket, chosen at the extended range and then rounded to wide
     if (pwr_state == ST_ARITH && bounds_ready) begin
-      pwr_hi <= op_y[OP_HI1];
+      pwr_hi <= narrow(op_y[OP_HI1]);
       if (pwr_feas0) begin
-        pwr_lo <= op_y[OP_LO];
-        if (wide_pos(op_y[OP_HI2]) && wide_lt(op_y[OP_HI2], op_y[OP_HI1])) pwr_hi <= op_y[OP_HI2];
+        pwr_lo <= narrow(op_y[OP_LO]);
+        if (ext_pos(op_y[OP_HI2]) && ext_lt(op_y[OP_HI2], op_y[OP_HI1])) begin
+          pwr_hi <= narrow(op_y[OP_HI2]);
+        end
       end else begin
-        pwr_lo <= op_y[OP_LOF];
-        if (wide_lt(op_y[OP_HI1], op_y[OP_RAISE])) pwr_hi <= op_y[OP_RAISE];
+        pwr_lo <= narrow(op_y[OP_LOF]);
+        if (ext_lt(op_y[OP_HI1], op_y[OP_RAISE])) pwr_hi <= narrow(op_y[OP_RAISE]);
       end
     end
 

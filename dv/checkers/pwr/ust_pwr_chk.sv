@@ -5,6 +5,9 @@ module ust_pwr_chk (
     input logic ctl_pwr_scale_start,
     input logic pwr_done,
     input logic pwr_scale_done,
+    input logic pwr_scale_run,
+    input logic [31:0] pwr_scale,
+    input logic pwr_scale_split,
     input logic pwr_chol_start,
     input logic [1:0] pwr_chol_slot,
     input logic chol_ready,
@@ -72,6 +75,15 @@ module ust_pwr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pwr_done |=> !pwr_done);
   a_scale_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_scale_done |=> !pwr_scale_done);
+
+  // a second pass follows a first one, and the first factor is a positive power of two
+  a_split_with_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_scale_done && pwr_scale_split |-> pwr_scale_run);
+  a_split_power_of_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_scale_done && pwr_scale_split |-> !pwr_scale[31] && pwr_scale[22:0] == 23'd0 &&
+      pwr_scale[30:23] != 8'd0 && pwr_scale[30:23] != 8'hff);
 
   // probe handshake and slot ownership
   a_probe_ready :

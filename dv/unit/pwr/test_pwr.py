@@ -2,6 +2,7 @@
 
 import math
 import random
+from fractions import Fraction
 
 import cocotb
 import numpy as np
@@ -19,6 +20,14 @@ SCALE_RTOL = 2.0 ** -18
 WATCHDOG = 200_000
 
 
+# extended format of the sums of squares: 10-bit exponent biased by 511, 1023 for saturation
+X_BIAS = 511
+X_SAT_EXP = 1023
+X_SIGN = 1 << 33
+X_WIDE_TOP = 127 + X_BIAS
+WIDE_MAX_VALUE = Fraction(2 ** 24 - 1, 2 ** 23) * Fraction(2) ** 127
+
+
 def wf(bits):
     return ust_fp.wide_to_float(bits)
 
@@ -27,21 +36,95 @@ def w(x):
     return ust_fp.float_to_wide(float(x))
 
 
-def le(a_bits, b_bits):
-    return wf(a_bits) <= wf(b_bits)
+def x_round(value):
+    """Nearest even at 23 fraction bits with an unbounded exponent, then flush or saturate."""
+    value = Fraction(value)
+    if value == 0:
+        return 0
+    sign = X_SIGN if value < 0 else 0
+    mag = abs(value)
+    e = mag.numerator.bit_length() - mag.denominator.bit_length()
+    if mag < Fraction(2) ** e:
+        e -= 1
+    steps = mag / Fraction(2) ** (e - 23)
+    q = math.floor(steps)
+    rest = steps - q
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and q & 1):
+        q += 1
+    if q == 1 << 24:
+        q >>= 1
+        e += 1
+    biased = e + X_BIAS
+    if biased < 1:
+        return 0
+    if biased >= X_SAT_EXP:
+        return sign | X_SAT_EXP << 23
+    return sign | biased << 23 | (q - (1 << 23))
+
+
+def x_exp(bits):
+    return (bits >> 23) & X_SAT_EXP
+
+
+def x_value(bits):
+    """Exact value as a Fraction, or a float infinity for saturation."""
+    negative = bool(bits & X_SIGN)
+    if x_exp(bits) == X_SAT_EXP:
+        return -math.inf if negative else math.inf
+    if x_exp(bits) == 0:
+        return Fraction(0)
+    mag = Fraction((1 << 23) | (bits & 0x7F_FFFF), 1 << 23) * Fraction(2) ** (x_exp(bits) - X_BIAS)
+    return -mag if negative else mag
+
+
+def xf(bits):
+    return float(x_value(bits))
+
+
+def xw(x):
+    return x_round(Fraction(x)) if math.isfinite(x) else X_SAT_EXP << 23
+
+
+def x_of_wide(bits):
+    if ust_fp.is_sat(bits):
+        return (bits >> 31) * X_SIGN | X_SAT_EXP << 23
+    return x_round(ust_fp.value(bits))
+
+
+def x_mul(a, b):
+    if x_exp(a) == 0 or x_exp(b) == 0:
+        return 0
+    if x_exp(a) == X_SAT_EXP or x_exp(b) == X_SAT_EXP:
+        return ((a ^ b) & X_SIGN) | X_SAT_EXP << 23
+    return x_round(x_value(a) * x_value(b))
+
+
+def x_sub(a, b):
+    if x_exp(a) == X_SAT_EXP:
+        return a
+    if x_exp(b) == X_SAT_EXP:
+        return (b ^ X_SIGN) & (X_SIGN | X_SAT_EXP << 23)
+    return x_round(x_value(a) - x_value(b))
+
+
+def x_over(bits):
+    """Magnitude above the largest finite wide value, which the search counts as saturated."""
+    return x_exp(bits) > X_WIDE_TOP
 
 
 class CholEmulator:
     """Float64 stand-in for ust_chol: A = B + mu I, relative pivot rule, norms of Y and X."""
 
-    def __init__(self, b_mat, d_mat):
+    def __init__(self, b_mat, d_mat, flag_norms=True):
         self.b = np.array(b_mat, dtype=complex)
         self.d = np.array(d_mat, dtype=complex)
         self.size = self.b.shape[0]
+        # the solver flags a norm above the wide range itself unless told not to
+        self.flag_norms = flag_norms
         diag = self.b.diagonal().real
-        self.trace = w(diag.sum())
+        self.trace = xw(diag.sum())
         self.max_diag = w(diag.max())
-        self.dnorm = w(np.sum(np.abs(self.d) ** 2))
+        self.dnorm = xw(np.sum(np.abs(self.d) ** 2))
         self.cache = {}
 
     def solve(self, mu_bits):
@@ -68,13 +151,13 @@ class CholEmulator:
             with np.errstate(over="ignore"):
                 ynorm = float(np.sum(np.abs(y) ** 2))
                 xnorm = float(np.sum(np.abs(x) ** 2))
-            ynorm_bits = w(ynorm) if math.isfinite(ynorm) else ust_fp.WIDE_SAT
-            xnorm_bits = w(xnorm) if math.isfinite(xnorm) else ust_fp.WIDE_SAT
-            infeasible = ust_fp.is_sat(ynorm_bits) or ust_fp.is_sat(xnorm_bits)
+            ynorm_bits = xw(ynorm)
+            xnorm_bits = xw(xnorm)
+            infeasible = self.flag_norms and (x_over(ynorm_bits) or x_over(xnorm_bits))
             result = dict(ynorm=ynorm_bits, xnorm=xnorm_bits, infeasible=infeasible,
                           pivot_fail=False, min_diag=w(diag_b.min()))
         else:
-            result = dict(ynorm=ust_fp.WIDE_ONE, xnorm=ust_fp.WIDE_ONE, infeasible=True,
+            result = dict(ynorm=xw(1.0), xnorm=xw(1.0), infeasible=True,
                           pivot_fail=True, min_diag=w(diag_b[:fail_row + 1].min()))
         self.cache[mu_bits] = result
         return result
@@ -112,8 +195,8 @@ class CholPort:
                 dut.chol_min_diag.value = res["min_diag"]
             else:
                 dut.chol_done.value = 0
-                dut.chol_ynorm.value = self.rng.getrandbits(32)
-                dut.chol_xnorm.value = self.rng.getrandbits(32)
+                dut.chol_ynorm.value = self.rng.getrandbits(34)
+                dut.chol_xnorm.value = self.rng.getrandbits(34)
             dut.chol_ready.value = int(len(self.inflight) < self.max_inflight)
             await ReadOnly()
             if int(dut.pwr_chol_start.value):
@@ -129,15 +212,15 @@ class CholPort:
 def bounds_reference(p_bits, chol, probe0, p0_bits):
     """Initial bracket in float64 from the probe 0 outputs."""
     p = wf(p_bits)
-    dnorm = wf(chol.dnorm)
-    trace = wf(chol.trace)
+    dnorm = xf(chol.dnorm)
+    trace = xf(chol.trace)
     mu_hi = dnorm / (4.0 * p)
     if probe0["feasible"]:
-        p0 = wf(p0_bits)
+        p0 = xf(p0_bits)
         lowered = trace * (math.sqrt(p0 / p) - 1.0)
         if 0.0 < lowered < mu_hi:
             mu_hi = lowered
-        mu_lo = (p0 - p) / (2.0 * wf(probe0["xnorm"]))
+        mu_lo = (p0 - p) / (2.0 * xf(probe0["xnorm"]))
     else:
         mu_hi = max(mu_hi, 2.0 ** -13 * wf(chol.max_diag))
         if probe0["pivot_fail"]:
@@ -148,12 +231,14 @@ def bounds_reference(p_bits, chol, probe0, p0_bits):
 
 
 def evaluate(p_bits, chol, mu_bits):
+    """p and the feasibility rules at the extended range, rounded as the format says."""
     res = chol.solve(mu_bits)
-    p_mu = ust_fp.wide_sub(res["ynorm"], ust_fp.wide_mul(mu_bits, res["xnorm"]))
-    p16 = ust_fp.wide_mul(p_bits, P16)
-    feasible = (not res["infeasible"] and not ust_fp.is_sat(p_mu)
-                and not wf(res["ynorm"]) > wf(p16))
-    return dict(res, feasible=feasible, ok=feasible and le(p_mu, p_bits), p=p_mu)
+    p_mu = x_sub(res["ynorm"], x_mul(x_of_wide(mu_bits), res["xnorm"]))
+    p16 = x_mul(x_of_wide(p_bits), x_of_wide(P16))
+    feasible = (not res["infeasible"] and not x_over(res["ynorm"]) and not x_over(res["xnorm"])
+                and not x_over(p_mu) and not x_value(res["ynorm"]) > x_value(p16))
+    ok = feasible and x_value(p_mu) <= ust_fp.value(p_bits)
+    return dict(res, feasible=feasible, ok=ok, p=p_mu)
 
 
 def search_reference(p_bits, rounds, chol, lo_bits, hi_bits):
@@ -185,7 +270,8 @@ async def reset(dut):
     for name in ("ctl_pwr_start", "ctl_pwr_scale_start", "ctl_pwr_scale_force", "chol_ready",
                  "chol_done", "chol_done_slot", "chol_infeasible", "chol_pivot_fail"):
         getattr(dut, name).value = 0
-    for name in ("mac_pv", "chol_ynorm", "chol_xnorm", "chol_min_diag"):
+    for name in ("mac_pv", "chol_ynorm", "chol_xnorm", "chol_min_diag", "chol_trace", "chol_dnorm",
+                 "chol_max_diag"):
         getattr(dut, name).value = 0
     dut.ctl_job_rounds.value = 1
     dut.ctl_job_p.value = ust_fp.WIDE_ONE
@@ -213,14 +299,17 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
     await FallingEdge(dut.clk)
     dut.ctl_pwr_start.value = 0
     bracket = None
-    for _ in range(WATCHDOG):
+    for cycles in range(WATCHDOG):
         await RisingEdge(dut.clk)
         if bracket is None and len(port.started) >= 2:
             bracket = (int(dut.pwr_lo.value), int(dut.pwr_hi.value))
+            bracket_cycle = cycles
         if int(dut.pwr_done.value):
             break
     else:
         raise AssertionError("watchdog: pwr_done never came")
+    dut._log.info(f"search: {len(port.started)} probes, done after {cycles} cycles"
+                  + (f", first round probe at {bracket_cycle}" if bracket is not None else ""))
     await FallingEdge(dut.clk)
     task.cancel()
     assert not port.errors, port.errors
@@ -287,7 +376,7 @@ def random_problem(rng, size, cols, spread_db=0.0, dup=None):
 
 def p_at_zero(chol):
     res = chol.solve(0)
-    return wf(res["ynorm"])
+    return xf(res["ynorm"])
 
 
 async def setup(dut):
@@ -304,7 +393,7 @@ async def test_inactive(dut):
     out = await run_search(dut, chol, w(p_at_zero(chol) * 1.5), 6, random.Random(1))
     assert out["mu"] == 0
     # p(0) exactly at the budget meets it
-    out = await run_search(dut, chol, chol.solve(0)["ynorm"], 6, random.Random(2))
+    out = await run_search(dut, chol, w(xf(chol.solve(0)["ynorm"])), 6, random.Random(2))
     assert out["mu"] == 0
 
 
@@ -345,23 +434,27 @@ async def test_identical_channels(dut):
     out = await run_search(dut, chol, w(1.0), 6, random.Random(7))
     assert out["mu0_inf"] == 1
     ref_hi = 2.0 ** -13 * wf(chol.max_diag)
-    assert wf(chol.dnorm) / 4.0 < ref_hi, "case does not reach the raised upper bound"
+    assert xf(chol.dnorm) / 4.0 < ref_hi, "case does not reach the raised upper bound"
 
 
 @cocotb.test()
 async def test_saturated_norm(dut):
-    """||X_0||^2 saturates at mu = 0: lower bound 2^-24 tr(B)."""
+    """||X_0||^2 above the wide range at mu = 0: lower bound 2^-24 tr(B).
+
+    The second run has the solver leave the norm unflagged, so that ust_pwr's own test decides."""
     await setup(dut)
     rng = np.random.default_rng(15)
     b, d = random_problem(rng, 4, 4)
     evals, vecs = np.linalg.eigh(b)
     evals[0] = evals[-1] * 2e-4
     b = (vecs * evals) @ vecs.conj().T * 1e-21
-    chol = CholEmulator(b, d)
-    res = chol.solve(0)
-    assert ust_fp.is_sat(res["xnorm"]) and not res["pivot_fail"], res
-    out = await run_search(dut, chol, w(wf(res["ynorm"])), 6, random.Random(8))
-    assert out["mu0_inf"] == 1
+    for flag_norms in (True, False):
+        chol = CholEmulator(b, d, flag_norms=flag_norms)
+        res = chol.solve(0)
+        assert x_over(res["xnorm"]) and x_exp(res["xnorm"]) != X_SAT_EXP, res
+        assert not res["pivot_fail"] and res["infeasible"] == flag_norms, res
+        out = await run_search(dut, chol, w(xf(res["ynorm"])), 6, random.Random(8))
+        assert out["mu0_inf"] == 1
 
 
 @cocotb.test()
@@ -389,6 +482,7 @@ async def test_search_fail(dut):
 
 
 async def run_scale(dut, p_bits, pv_bits, force):
+    """One scale check; returns the run flag and the factors as the ports give them."""
     dut.ctl_job_p.value = p_bits
     await FallingEdge(dut.clk)
     dut.mac_pv.value = pv_bits
@@ -404,7 +498,43 @@ async def run_scale(dut, p_bits, pv_bits, force):
     else:
         raise AssertionError("watchdog: pwr_scale_done never came")
     await FallingEdge(dut.clk)
-    return int(dut.pwr_scale_run.value), int(dut.pwr_scale.value)
+    return dict(run=int(dut.pwr_scale_run.value), scale=int(dut.pwr_scale.value),
+                second=int(dut.pwr_scale_second.value), split=int(dut.pwr_scale_split.value))
+
+
+WIDE_LOW = Fraction(2) ** -126
+WIDE_HIGH = Fraction(2) ** 128
+
+
+def check_scale(out, p, pv, force, want_split=None):
+    """The factors against sqrt(p / pv) in float64; pv is exact, from its extended pattern."""
+    want_run = pv > 0 and (force or pv > p)
+    assert out["run"] == int(want_run), (p, pv, force, out)
+    if not want_run:
+        assert out["scale"] == ust_fp.WIDE_ONE and out["split"] == 0, out
+        return
+    want = math.sqrt(p / pv)
+    first = ust_fp.value(out["scale"])
+    if not out["split"]:
+        assert abs(float(first) - want) <= SCALE_RTOL * want, (p, pv, float(first), want)
+        assert out["scale"] == 0 or WIDE_LOW <= first < WIDE_HIGH
+        if want_split is not None:
+            assert not want_split, (p, pv, out)
+        return
+    # 2^e, then f 2^-e with e half the unbiased exponent of f rounded toward zero
+    second = ust_fp.value(out["second"])
+    product = first * second
+    assert abs(float(product) - want) <= SCALE_RTOL * want, (p, pv, float(product), want)
+    assert not WIDE_LOW <= product < WIDE_HIGH, (p, pv, float(product))
+    assert out["scale"] & 0x807F_FFFF == 0, f"first factor {out['scale']:#x} is not a power of two"
+    e = ((out["scale"] >> 23) & 0xFF) - 127
+    exponent = product.numerator.bit_length() - product.denominator.bit_length()
+    if product < Fraction(2) ** exponent:
+        exponent -= 1
+    assert e == int(exponent / 2), (p, pv, e, exponent)
+    assert second == product / Fraction(2) ** e and WIDE_LOW <= second < WIDE_HIGH
+    if want_split is not None:
+        assert want_split, (p, pv, out)
 
 
 @cocotb.test()
@@ -414,12 +544,39 @@ async def test_scale(dut):
     cases = [(3.0, 12.5, False), (3.0, 1.25, False), (3.0, 1.25, True), (3.0, 0.0, True),
              (3.0, 0.0, False), (1e-30, 7e20, False), (5e12, 5e12, False), (2.0, 2.0, True)]
     for p, pv, force in cases:
-        run, scale = await run_scale(dut, w(p), w(pv), force)
-        want_run = pv > 0 and (force or pv > p)
-        assert run == int(want_run), (p, pv, force, run)
-        if want_run:
-            want = math.sqrt(p / pv)
-            assert abs(wf(scale) - want) <= SCALE_RTOL * want, (p, pv, wf(scale), want)
+        out = await run_scale(dut, w(p), xw(pv), force)
+        check_scale(out, p, pv, force, want_split=False)
+
+
+@cocotb.test()
+async def test_scale_extended(dut):
+    """Powers of V beyond the wide range, and factors that need two passes."""
+    await setup(dut)
+    # p as the extended format holds it, P as wide: (P, p, force, split expected)
+    cases = [
+        # a warm start near 2^136 against P near 1 scales by about 2^-68 in one pass
+        (w(1.1), x_round(Fraction(13, 10) * Fraction(2) ** 136), False, False),
+        (w(0.75), x_round(Fraction(2) ** 250), False, False),
+        # below 2^-126, with an even and an odd exponent of f
+        (w(1.7 * 2.0 ** -100), x_round(Fraction(13, 10) * Fraction(2) ** 200), False, True),
+        (w(1.7 * 2.0 ** -100), x_round(Fraction(13, 10) * Fraction(2) ** 201), True, True),
+        (w(2.0 ** -126), x_round(Fraction(2) ** 260), False, True),
+        # 2^128 and above, which only a forced pass reaches
+        (w(2.0 ** 120), x_round(Fraction(2) ** -150), True, True),
+        (w(1.5 * 2.0 ** 100), x_round(Fraction(7, 10) * Fraction(2) ** -157), True, True),
+        (w(2.0 ** 127 * 1.99), x_round(Fraction(3) * Fraction(2) ** -252), True, True),
+        # f at 2^128 within the rounding of the root, so either decision holds
+        (w(1.0), x_round(Fraction(2) ** -256), True, None),
+        # the same ratio of P to p from the other end of the range, no split
+        (w(2.0 ** -100), x_round(Fraction(2) ** -90), True, False),
+    ]
+    for p_bits, pv_bits, force, split in cases:
+        out = await run_scale(dut, p_bits, pv_bits, force)
+        p = wf(p_bits)
+        pv = xf(pv_bits)
+        dut._log.info(f"P {p:.4g} p {pv:.4g}: factor {out['scale']:#x}, second {out['second']:#x}, "
+                      f"split {out['split']}")
+        check_scale(out, p, pv, force, want_split=split)
 
 
 @cocotb.test()
@@ -458,7 +615,7 @@ class SkewedChol(CholEmulator):
     def solve(self, mu_bits):
         res = super().solve(mu_bits)
         if mu_bits == 0 and not res["pivot_fail"]:
-            res = dict(res, xnorm=w(wf(res["xnorm"]) * 1e-6))
+            res = dict(res, xnorm=xw(xf(res["xnorm"]) * 1e-6))
             self.cache[mu_bits] = res
         return res
 
@@ -472,9 +629,51 @@ async def test_clamp_lower_bound(dut):
     p_bits = w(p_at_zero(chol) * 0.3)
     probe0 = evaluate(p_bits, chol, 0)
     assert probe0["feasible"] and not probe0["ok"]
-    tangent = (wf(probe0["p"]) - wf(p_bits)) / (2.0 * wf(probe0["xnorm"]))
+    tangent = (xf(probe0["p"]) - wf(p_bits)) / (2.0 * xf(probe0["xnorm"]))
     _, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
     assert tangent > ref_hi, "the case does not reach the clamp"
     out = await run_search(dut, chol, p_bits, 4, random.Random(5))
     lo_bits, hi_bits = out["bracket"]
     assert lo_bits == hi_bits, f"bracket not clamped: {lo_bits:#x} {hi_bits:#x}"
+
+
+@cocotb.test()
+async def test_scaled_channel(dut):
+    """Gram matrix scaled by 2^80 and 2^116: ||X_0||^2 near 2^-160 and 2^-232, tangent bound."""
+    await setup(dut)
+    rng = np.random.default_rng(22)
+    b, d = random_problem(rng, 6, 16)
+    for shift in (80, 116):
+        chol = CholEmulator(b * 2.0 ** shift, d)
+        p_bits = w(p_at_zero(chol) * 0.3)
+        probe0 = evaluate(p_bits, chol, 0)
+        assert probe0["feasible"] and not probe0["ok"]
+        assert x_exp(probe0["xnorm"]) - X_BIAS < -126, "||X_0||^2 is inside the wide range"
+        tangent = (xf(probe0["p"]) - wf(p_bits)) / (2.0 * xf(probe0["xnorm"]))
+        out = await run_search(dut, chol, p_bits, 6, random.Random(shift))
+        lo_bits, hi_bits = out["bracket"]
+        dut._log.info(f"shift {shift}: ||X_0||^2 {xf(probe0['xnorm']):.4g}, mu_lo {wf(lo_bits):.6g}, "
+                      f"mu_hi {wf(hi_bits):.6g}, mu {wf(out['mu']):.6g}")
+        assert abs(wf(lo_bits) - tangent) <= BOUND_RTOL * tangent, (wf(lo_bits), tangent)
+        assert lo_bits < hi_bits and out["mu"] > 0 and out["fail"] == 0
+
+
+@cocotb.test()
+async def test_budget_at_top(dut):
+    """P = 2^127, where 1/P lies below the wide range: mu_hi = ||D||^2 / 4P and the tangent."""
+    await setup(dut)
+    rng = np.random.default_rng(23)
+    b, d = random_problem(rng, 5, 16)
+    p_bits = w(2.0 ** 127)
+    unit = CholEmulator(b * 2.0 ** 20, d)
+    # D scaled so that p(0) = 1.6 P, inside the wide range
+    scale = math.sqrt(1.6 * 2.0 ** 127 / p_at_zero(unit))
+    chol = CholEmulator(b * 2.0 ** 20, d * scale)
+    probe0 = evaluate(p_bits, chol, 0)
+    assert probe0["feasible"] and not probe0["ok"], probe0
+    ref_lo, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
+    assert 0.0 < ref_lo < ref_hi
+    out = await run_search(dut, chol, p_bits, 6, random.Random(23))
+    lo_bits, hi_bits = out["bracket"]
+    dut._log.info(f"mu_lo {wf(lo_bits):.6g}, mu_hi {wf(hi_bits):.6g}, mu {wf(out['mu']):.6g}")
+    assert out["mu"] > 0 and out["fail"] == 0
