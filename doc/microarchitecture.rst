@@ -993,6 +993,13 @@ The job ahead is in flight for ``CTRL.ENABLE`` and ``STATUS.busy``, and a reset 
    RESCALE if it asks for one.
 5. STORE_V of the emitted buffer, RECORD, and after the last write response the completion.
 
+The scale check is the state ST_SCHK, which starts ``ust_pwr`` and waits for ``pwr_scale_done``.
+A pass clears the V trackers, starts RESCALE in ST_SCL_CLR and waits in ST_SCL for ``mac_done``.
+When ``pwr_scale_split`` came with the check, ST_SCL clears the trackers again and runs a second
+pass over the same buffer with ``pwr_scale_second``, which the sequencer holds from the check.
+The scale ends after the last pass, so a split adds one pass and one tracker clear, and a check
+without a split takes the cycles of a single pass.
+
 Every job passes through the fetch, and a job ahead is handed over only after its DESC,
 validation and LOAD_H have ended (or after the error or rejection that ended them). DMA commands
 are issued on two streams. Reads (DESC and LOAD_H of the job ahead, LOAD_V of the running job)

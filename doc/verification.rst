@@ -705,8 +705,17 @@ Algorithm
    * - lower bound clamped to the upper bound
      - ``test_pwr.test_clamp_lower_bound``
      - ``search_lo_clamped``
-   * - saturated norm at mu = 0, lower bound 2^-24 tr(B)
+   * - norm above the largest finite wide value at mu = 0, lower bound 2^-24 tr(B), with and
+       without ``chol_infeasible``
      - ``test_pwr.test_saturated_norm``, ``test_chol.test_saturation``
+     - not measured
+   * - sums of squares and bounds beyond the wide range: ||X_0||_F^2 near 2^-160 and 2^-232 with
+       the tangent lower bound, and P = 2^127, where 1/P lies below the wide range
+     - ``test_pwr.test_scaled_channel``, ``test_pwr.test_budget_at_top``
+     - not measured
+   * - scale factor from a power of V beyond the wide range, and factors below 2^-126 or at and
+       above 2^128 applied in two passes
+     - ``test_pwr.test_scale_extended``, ``test_ctl.test_split_scale``
      - not measured
    * - ||Y||_F^2 above 2^16 P makes a probe infeasible
      - ``test_pwr.test_y_above_budget``

@@ -31,6 +31,8 @@ module ust_ctl_formal (
     pwr_scale_done,
     pwr_scale_run,
     pwr_scale,
+    pwr_scale_second,
+    pwr_scale_split,
     mark_push,
     mark_comp,
     probe
@@ -77,6 +79,8 @@ module ust_ctl_formal (
   input pwr_scale_done;
   input pwr_scale_run;
   input [UST_WIDE_W-1:0] pwr_scale;
+  input [UST_WIDE_W-1:0] pwr_scale_second;
+  input pwr_scale_split;
   input mark_push;
   input mark_comp;
   input [4:0] probe;
@@ -180,7 +184,9 @@ module ust_ctl_formal (
       .pwr_search_fail(pwr_search_fail),
       .pwr_scale_done(pwr_scale_done),
       .pwr_scale_run(pwr_scale_run),
-      .pwr_scale(pwr_scale)
+      .pwr_scale(pwr_scale),
+      .pwr_scale_second(pwr_scale_second),
+      .pwr_scale_split(pwr_scale_split)
   );
 
   // sequencer side, inside the block

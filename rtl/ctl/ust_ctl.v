@@ -82,7 +82,9 @@ module ust_ctl (
     pwr_search_fail,
     pwr_scale_done,
     pwr_scale_run,
-    pwr_scale
+    pwr_scale,
+    pwr_scale_second,
+    pwr_scale_split
 );
   /* verilator lint_off UNUSEDPARAM */
   // shared definitions, of which each module uses a few
@@ -194,6 +196,8 @@ module ust_ctl (
   input pwr_scale_done;
   input pwr_scale_run;
   input [UST_WIDE_W-1:0] pwr_scale;
+  input [UST_WIDE_W-1:0] pwr_scale_second;
+  input pwr_scale_split;
 
   wire reg_enable;
   wire reg_q_push;
@@ -418,7 +422,9 @@ module ust_ctl (
       .pwr_search_fail(pwr_search_fail),
       .pwr_scale_done(pwr_scale_done),
       .pwr_scale_run(pwr_scale_run),
-      .pwr_scale(pwr_scale)
+      .pwr_scale(pwr_scale),
+      .pwr_scale_second(pwr_scale_second),
+      .pwr_scale_split(pwr_scale_split)
   );
 
 endmodule

@@ -69,7 +69,9 @@ module ust_ctl_seq (
     pwr_search_fail,
     pwr_scale_done,
     pwr_scale_run,
-    pwr_scale
+    pwr_scale,
+    pwr_scale_second,
+    pwr_scale_split
 );
   /* verilator lint_off UNUSEDPARAM */
   // shared definitions, of which each module uses a few
@@ -198,6 +200,8 @@ module ust_ctl_seq (
   input pwr_scale_done;
   input pwr_scale_run;
   input [UST_WIDE_W-1:0] pwr_scale;
+  input [UST_WIDE_W-1:0] pwr_scale_second;
+  input pwr_scale_split;
 
   reg [STATE_W-1:0] state;
   reg [FSTATE_W-1:0] fstate;
@@ -219,6 +223,8 @@ module ust_ctl_seq (
   reg [2:0] mac_op_q;
   reg mac_vbuf_q;
   reg [UST_WIDE_W-1:0] mac_scale_q;
+  reg [UST_WIDE_W-1:0] scale_second_q;
+  reg scale_split_q;
   reg user_start_q;
   reg [UST_ITER_W-1:0] user_iter_q;
   reg pwr_start_q;
@@ -296,7 +302,7 @@ module ust_ctl_seq (
   wire srch_done = (state == ST_SRCH) & pwr_done;
   wire srch_fail = srch_done & pwr_search_fail;
   wire schk_done = (state == ST_SCHK) & pwr_scale_done;
-  wire scale_end = (schk_done & ~pwr_scale_run) | ((state == ST_SCL) & mac_done);
+  wire scale_end = (schk_done & ~pwr_scale_run) | ((state == ST_SCL) & mac_done & ~scale_split_q);
   wire mu_new_nonzero = |mu_new[EXP_LSB+:UST_EXP_W];
   wire [WSR_IDX_W-1:0] wsr_slot = iter[WSR_IDX_W-1:0] - 1'b1;
   wire retire = (state == ST_RETIRE) & ~comp_full;
@@ -441,6 +447,7 @@ module ust_ctl_seq (
       pwr_start_q <= 1'b0;
       pwr_scale_start_q <= 1'b0;
       pwr_scale_force_q <= 1'b0;
+      scale_split_q <= 1'b0;
       in_start <= 1'b0;
       iter <= {UST_ITER_W{1'b0}};
       cur_buf <= 1'b0;
@@ -563,6 +570,7 @@ module ust_ctl_seq (
           if (pwr_scale_done && pwr_scale_run) begin
             vexp_clear_q <= 1'b1;
             vexp_buf_q <= work_buf;
+            scale_split_q <= pwr_scale_split;
             state <= ST_SCL_CLR;
           end
         end
@@ -574,8 +582,15 @@ module ust_ctl_seq (
           state <= ST_SCL;
         end
 
-        // the pass ends through scale_end below
+        // a split factor runs a second pass over the same buffer, and the last pass ends
+        // through scale_end below
         ST_SCL: begin
+          if (mac_done && scale_split_q) begin
+            vexp_clear_q <= 1'b1;
+            vexp_buf_q <= work_buf;
+            scale_split_q <= 1'b0;
+            state <= ST_SCL_CLR;
+          end
         end
 
         // iterations
@@ -718,7 +733,11 @@ module ust_ctl_seq (
     if (srch_done) mu_new <= pwr_mu;
 
     if (state == ST_MEAS_CLR) mac_scale_q <= UST_WIDE_ONE;
-    if (schk_done && pwr_scale_run) mac_scale_q <= pwr_scale;
+    if (schk_done && pwr_scale_run) begin
+      mac_scale_q <= pwr_scale;
+      scale_second_q <= pwr_scale_second;
+    end
+    if (state == ST_SCL && mac_done && scale_split_q) mac_scale_q <= scale_second_q;
 
     if (scale_end) begin
       mu_prev <= mu_cur;

@@ -217,6 +217,8 @@ module ust_top (
   wire pwr_scale_done;
   wire pwr_scale_run;
   wire [UST_WIDE_W-1:0] pwr_scale;
+  wire [UST_WIDE_W-1:0] pwr_scale_second;
+  wire pwr_scale_split;
   wire [UST_SLOT_W-1:0] pwr_x_slot;
   wire pwr_chol_start;
   wire [UST_SLOT_W-1:0] pwr_chol_slot;
@@ -392,7 +394,9 @@ module ust_top (
       .pwr_search_fail(pwr_search_fail),
       .pwr_scale_done(pwr_scale_done),
       .pwr_scale_run(pwr_scale_run),
-      .pwr_scale(pwr_scale)
+      .pwr_scale(pwr_scale),
+      .pwr_scale_second(pwr_scale_second),
+      .pwr_scale_split(pwr_scale_split)
   );
 
   ust_dma u_dma (
@@ -677,6 +681,8 @@ module ust_top (
       .pwr_scale_done(pwr_scale_done),
       .pwr_scale_run(pwr_scale_run),
       .pwr_scale(pwr_scale),
+      .pwr_scale_second(pwr_scale_second),
+      .pwr_scale_split(pwr_scale_split),
       .pwr_chol_start(pwr_chol_start),
       .pwr_chol_slot(pwr_chol_slot),
       .pwr_chol_mu(pwr_chol_mu),

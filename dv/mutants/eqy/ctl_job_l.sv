@@ -30,7 +30,9 @@ module ctl_job_l (
     pwr_search_fail,
     pwr_scale_done,
     pwr_scale_run,
-    pwr_scale
+    pwr_scale,
+    pwr_scale_second,
+    pwr_scale_split
 );
   `include "ust_build.vh"
   `include "ust_fmt.vh"
@@ -69,6 +71,8 @@ module ctl_job_l (
   input pwr_scale_done;
   input pwr_scale_run;
   input [UST_WIDE_W-1:0] pwr_scale;
+  input [UST_WIDE_W-1:0] pwr_scale_second;
+  input pwr_scale_split;
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -180,7 +184,9 @@ module ctl_job_l (
       .pwr_search_fail(pwr_search_fail),
       .pwr_scale_done(pwr_scale_done),
       .pwr_scale_run(pwr_scale_run),
-      .pwr_scale(pwr_scale)
+      .pwr_scale(pwr_scale),
+      .pwr_scale_second(pwr_scale_second),
+      .pwr_scale_split(pwr_scale_split)
   );
 
   wire [4:0] state = dut.u_seq.state;

@@ -98,6 +98,7 @@ class Job:
         numeric=None,
         search=None,
         scale_over=None,
+        scale_split=(),
         faults=(),
         user_flags=None,
         dma_delay=None,
@@ -129,6 +130,8 @@ class Job:
         given = list(search or ())
         self.search = given + default[len(given):]
         self.scale_over = dict(scale_over or {})
+        # scale checks whose factor comes in two parts, for a second RESCALE pass
+        self.scale_split = set(scale_split)
         self.faults = set(faults)
         self.user_flags = dict(user_flags or {})
         self.dma_delay = dict(dma_delay or {})
@@ -244,11 +247,23 @@ class Job:
     def scale_value(self, index):
         return 0.5 + index / 16
 
+    def scale_second(self, index):
+        return 0.75 + index / 32 if index in self.scale_split else 1.0
+
     def scale_result(self, force):
+        """Run flag, both factors and the split flag of the next scale check."""
         index = self.scale_index
         self.scale_index += 1
         run = int(force or self.scale_over.get(index, False))
-        return run, self.scale_value(index)
+        return run, self.scale_value(index), self.scale_second(index), int(index in self.scale_split)
+
+    def scale_passes(self, index, force):
+        """Factors of the RESCALE passes that a scale check asks for, none without a pass."""
+        if not (force or self.scale_over.get(index, False)):
+            return []
+        if index in self.scale_split:
+            return [self.scale_value(index), self.scale_second(index)]
+        return [self.scale_value(index)]
 
 
 def record(status, tag, mu_word, count, wsrs):
@@ -293,9 +308,9 @@ def expect_job(job, b):
         ev.append(("mac", MOP["MF"], 0, 0, None, PH["START"]))
         force = 1
     ev.append(("scale", force, PH["START"]))
-    if force or job.scale_over.get(0, False):
+    for factor in job.scale_passes(0, force):
         ev.append(("clr", 0, PH["START"]))
-        ev.append(("mac", MOP["RESCALE"], None, 0, wide(job.scale_value(0)), PH["START"]))
+        ev.append(("mac", MOP["RESCALE"], None, 0, wide(factor), PH["START"]))
 
     # V_j lives in a buffer with the mu that produced it
     history = {1: (0, 0.0, True)}
@@ -333,9 +348,9 @@ def expect_job(job, b):
         ev.append(("mac", MOP["VX"], None, nxt, None, PH["VX"]))
         force = int(wide(mu) & EXP_MASK != 0)
         ev.append(("scale", force, PH["SCALE"]))
-        if force or job.scale_over.get(it, False):
+        for factor in job.scale_passes(it, force):
             ev.append(("clr", nxt, PH["SCALE"]))
-            ev.append(("mac", MOP["RESCALE"], None, nxt, wide(job.scale_value(it)), PH["SCALE"]))
+            ev.append(("mac", MOP["RESCALE"], None, nxt, wide(factor), PH["SCALE"]))
         history[it + 1] = (nxt, mu, False)
         cur = nxt
 

@@ -93,6 +93,8 @@ class Tb:
             "pwr_scale_done",
             "pwr_scale_run",
             "pwr_scale",
+            "pwr_scale_second",
+            "pwr_scale_split",
         ):
             getattr(d, name).value = 0
 
@@ -309,13 +311,19 @@ class Tb:
 
     def serve_scale(self, job, force):
         d = self.dut
-        run, scale = job.scale_result(force)
+        run, scale, second, split = job.scale_result(force)
         yield from self.wait_gen(self.delay())
         d.pwr_scale_run.value = run
         d.pwr_scale.value = wide(scale)
+        d.pwr_scale_second.value = wide(second)
+        d.pwr_scale_split.value = split
         d.pwr_scale_done.value = 1
         yield
         d.pwr_scale_done.value = 0
+        # the factors and the split flag are valid with the done pulse only
+        d.pwr_scale.value = 0xFFFF_FFFF
+        d.pwr_scale_second.value = 0xFFFF_FFFF
+        d.pwr_scale_split.value = 1
 
     # register access
     async def write(self, addr, value):
@@ -1185,6 +1193,26 @@ async def test_warm_job(dut):
     await run_and_check(tb, jobs)
     assert tb.contexts[0]["ctl_job_l"] == b.l_max
     assert tb.contexts[2]["ctl_job_n"] == b.n_max
+
+
+@cocotb.test()
+async def test_split_scale(dut):
+    """A factor in two parts runs a second RESCALE pass, with its own tracker clear, before the
+    scale ends: at the start, in an iteration, in the last one and in a job that stops early."""
+    tb = await setup(dut)
+    jobs = [
+        Job(0x2101, 0, iters=3, scale_split={0, 2}, search=((0.5, 0, 0), (0.25, 0, 0), (0.125, 0, 0))),
+        Job(0x2102, 1, iters=2, warm=True, scale_over={0: True, 2: True}, scale_split={0, 2},
+            search=((0.5, 0, 0), (0.0, 0, 0))),
+        # a warm start within P: no pass, so the split flag of the check is ignored
+        Job(0x2103, 2, iters=2, warm=True, scale_split={0, 1}, search=((0.0, 0, 0), (0.5, 0, 0))),
+        # the guard fires at iteration 3, after a split pass at iteration 2
+        Job(0x2104, 3, iters=4, wsr=(8.0, 8.5, 7.0, 9.0), scale_split={1, 2}),
+    ]
+    await run_and_check(tb, jobs)
+    passes = [event for _, event, _ in tb.events if event[0] == "mac" and event[1] == MOP["RESCALE"]]
+    # six passes for the first job, five for the second, one for the third and five for the fourth
+    assert len(passes) == 17, passes
 
 
 @cocotb.test()
