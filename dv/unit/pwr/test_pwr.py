@@ -25,7 +25,6 @@ X_BIAS = 511
 X_SAT_EXP = 1023
 X_SIGN = 1 << 33
 X_WIDE_TOP = 127 + X_BIAS
-WIDE_MAX_VALUE = Fraction(2 ** 24 - 1, 2 ** 23) * Fraction(2) ** 127
 
 
 def wf(bits):
