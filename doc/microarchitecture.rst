@@ -371,8 +371,8 @@ two cycles apart. The job context must hold while probes are in flight.
      - the largest diagonal element of B over the present rows
 
 ``chol_infeasible`` covers the solver's part of the infeasibility rule of the interface
-specification ("Multiplier search"). ``ust_pwr`` adds a norm or p above the largest finite wide
-value, whether or not ``chol_infeasible`` is set, and ||Y||_F^2 > 2^16 P.
+specification ("Multiplier search"). ``ust_pwr`` adds a norm or p whose magnitude is above the
+largest finite wide value, whether or not ``chol_infeasible`` is set, and ||Y||_F^2 > 2^16 P.
 When no pivot fails, ``chol_min_diag`` is the smallest diagonal element over all present rows,
 and saturation when every row is absent. Absent layers (a zero diagonal of B) are solved as the
 interface specification has them, so ``ust_pwr`` forms its bounds from these results with no
