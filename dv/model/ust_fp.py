@@ -1,9 +1,9 @@
-"""Bit-exact model of the wide and fp24 number formats and their arithmetic.
+"""Bit-exact model of the wide, fp24 and extended number formats and their arithmetic.
 
-Values are bit patterns held in Python ints (32 bits for wide, 24 for fp24, 64 for a complex
-wide value with the real part in the low half). Every result is the exact value, taken as a
-Fraction, rounded to nearest even with an unbounded exponent, then flushed to +0 below a biased
-exponent of 1 or saturated above 254. fp_rsqrt and fp_log2 instead follow the table-driven
+Values are bit patterns held in Python ints (32 bits for wide, 24 for fp24, 34 for extended, 64
+for a complex wide value with the real part in the low half). Every result is the exact value,
+taken as a Fraction, rounded to nearest even with an unbounded exponent, then flushed to +0 below a
+biased exponent of 1 or saturated above 254 (1022 for extended). fp_rsqrt and fp_log2 instead follow the table-driven
 datapath of ust_fp_rsqrt and ust_fp_log2, whose generated tables they read from rtl/lib.
 """
 
@@ -75,6 +75,10 @@ def value(bits, frac_w=WIDE_FRAC_W):
 
 def round_fraction(x, frac_w=WIDE_FRAC_W):
     """Round an exact value to a pattern: nearest even, unbounded exponent, then flush or saturate."""
+    return _round(x, frac_w, EXP_W, EXP_BIAS)
+
+
+def _round(x, frac_w, exp_w, bias):
     x = Fraction(x)
     if x == 0:
         return 0
@@ -92,12 +96,13 @@ def round_fraction(x, frac_w=WIDE_FRAC_W):
     if q == 1 << (frac_w + 1):
         q >>= 1
         e += 1
-    biased = e + EXP_BIAS
+    biased = e + bias
+    top = (1 << exp_w) - 1
     if biased < 1:
         return 0
-    if biased > EXP_MAX:
-        return sat(sign, frac_w)
-    return pack(sign, biased, q - (1 << frac_w), frac_w)
+    if biased >= top:
+        return (sign << (frac_w + exp_w)) | (top << frac_w)
+    return (sign << (frac_w + exp_w)) | (biased << frac_w) | (q - (1 << frac_w))
 
 
 # wide arithmetic
@@ -124,6 +129,80 @@ def wide_mul(a, b):
     if is_sat(a) or is_sat(b):
         return sat(sign_of(a) ^ sign_of(b))
     return round_fraction(value(a) * value(b))
+
+
+# extended format of sums of squares and solver products: the wide fraction under a 10-bit
+# exponent biased by 511, with 0 for zero and 1023 for saturation
+
+XEXP_W = 10
+XEXP_BIAS = 511
+XEXP_SAT = 1023
+XWIDE_W = 1 + XEXP_W + WIDE_FRAC_W
+
+
+def xfields(bits):
+    return (bits >> (XWIDE_W - 1)) & 1, (bits >> WIDE_FRAC_W) & XEXP_SAT, bits & ((1 << WIDE_FRAC_W) - 1)
+
+
+def xsat(sign):
+    return (sign << (XWIDE_W - 1)) | (XEXP_SAT << WIDE_FRAC_W)
+
+
+def x_is_zero(bits):
+    return xfields(bits)[1] == 0
+
+
+def x_is_sat(bits):
+    return xfields(bits)[1] == XEXP_SAT
+
+
+def xvalue(bits):
+    """Exact value of a zero or finite extended pattern as a Fraction."""
+    sign, exp, frac = xfields(bits)
+    if exp == 0:
+        return Fraction(0)
+    if exp == XEXP_SAT:
+        raise ValueError("saturated pattern has no finite value")
+    mag = Fraction((1 << WIDE_FRAC_W) | frac) * Fraction(2) ** (exp - XEXP_BIAS - WIDE_FRAC_W)
+    return -mag if sign else mag
+
+
+def xround(x):
+    """Round an exact value to an extended pattern by the rules of round_fraction."""
+    return _round(x, WIDE_FRAC_W, XEXP_W, XEXP_BIAS)
+
+
+def xwiden(a):
+    """Wide to extended, exact, with zero and saturation kept."""
+    if is_zero(a):
+        return 0
+    if is_sat(a):
+        return xsat(sign_of(a))
+    return xround(value(a))
+
+
+def xmul(a, b):
+    """Product of two wide values rounded at the extended range."""
+    if is_zero(a) or is_zero(b):
+        return 0
+    if is_sat(a) or is_sat(b):
+        return xsat(sign_of(a) ^ sign_of(b))
+    return xround(value(a) * value(b))
+
+
+def xadd(a, b):
+    if x_is_sat(a):
+        return xsat(xfields(a)[0])
+    if x_is_sat(b):
+        return xsat(xfields(b)[0])
+    return xround(xvalue(a) + xvalue(b))
+
+
+def xwide_to_float(bits):
+    """Float of an extended pattern; saturation gives an infinity of its sign."""
+    if x_is_sat(bits):
+        return -math.inf if xfields(bits)[0] else math.inf
+    return float(xvalue(bits))
 
 
 # complex wide values, real part in the low half
