@@ -70,14 +70,14 @@ module ust_chol (
   output chol_ready;
   output chol_done;
   output [UST_SLOT_W-1:0] chol_done_slot;
-  output [UST_WIDE_W-1:0] chol_ynorm;
-  output [UST_WIDE_W-1:0] chol_xnorm;
+  output [UST_XWIDE_W-1:0] chol_ynorm;
+  output [UST_XWIDE_W-1:0] chol_xnorm;
   output chol_infeasible;
   output chol_pivot_fail;
   output [UST_WIDE_W-1:0] chol_min_diag;
-  output [UST_WIDE_W-1:0] chol_trace;
+  output [UST_XWIDE_W-1:0] chol_trace;
   output [UST_WIDE_W-1:0] chol_max_diag;
-  output [UST_WIDE_W-1:0] chol_dnorm;
+  output [UST_XWIDE_W-1:0] chol_dnorm;
   input [UST_SLOT_W-1:0] pwr_x_slot;
   output chol_mem_req;
   output [2:0] chol_mem_region;
@@ -151,6 +151,19 @@ module ust_chol (
         2'd1: pick_word = words[1*UST_WIDE_W+:UST_WIDE_W];
         2'd2: pick_word = words[2*UST_WIDE_W+:UST_WIDE_W];
         default: pick_word = UST_WIDE_ZERO;
+      endcase
+    end
+  endfunction
+
+  function [UST_XWIDE_W-1:0] pick_xword;
+    input [ENGINES*UST_XWIDE_W-1:0] words;
+    input [ENG_W-1:0] which;
+    begin
+      case (which)
+        2'd0: pick_xword = words[0*UST_XWIDE_W+:UST_XWIDE_W];
+        2'd1: pick_xword = words[1*UST_XWIDE_W+:UST_XWIDE_W];
+        2'd2: pick_xword = words[2*UST_XWIDE_W+:UST_XWIDE_W];
+        default: pick_xword = {UST_XWIDE_W{1'b0}};
       endcase
     end
   endfunction
@@ -514,14 +527,14 @@ module ust_chol (
   wire [ENGINES-1:0] chol_x_wr_en;
   wire [ENGINES*ROW_ADDR_W-1:0] chol_x_wr_addr;
   wire [ENGINES*X_W-1:0] chol_x_wr_data;
-  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_ynorm;
-  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_xnorm;
+  wire [ENGINES*UST_XWIDE_W-1:0] chol_eng_ynorm;
+  wire [ENGINES*UST_XWIDE_W-1:0] chol_eng_xnorm;
   wire [ENGINES-1:0] chol_eng_infeasible;
   wire [ENGINES-1:0] chol_eng_pivot_fail;
   wire [ENGINES*UST_WIDE_W-1:0] chol_eng_min_diag;
-  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_trace;
+  wire [ENGINES*UST_XWIDE_W-1:0] chol_eng_trace;
   wire [ENGINES*UST_WIDE_W-1:0] chol_eng_max_diag;
-  wire [ENGINES*UST_WIDE_W-1:0] chol_eng_dnorm;
+  wire [ENGINES*UST_XWIDE_W-1:0] chol_eng_dnorm;
   reg [ENG_W-1:0] chol_retire_pick;
   wire chol_retire;
 
@@ -581,14 +594,14 @@ module ust_chol (
           .eng_x_wr_data    (chol_x_wr_data[engine*X_W+:X_W]),
           .eng_finish       (chol_finish[engine]),
           .eng_retire       (chol_retire && (chol_retire_pick == ENGINE)),
-          .eng_ynorm        (chol_eng_ynorm[engine*UST_WIDE_W+:UST_WIDE_W]),
-          .eng_xnorm        (chol_eng_xnorm[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_ynorm        (chol_eng_ynorm[engine*UST_XWIDE_W+:UST_XWIDE_W]),
+          .eng_xnorm        (chol_eng_xnorm[engine*UST_XWIDE_W+:UST_XWIDE_W]),
           .eng_infeasible   (chol_eng_infeasible[engine]),
           .eng_pivot_fail   (chol_eng_pivot_fail[engine]),
           .eng_min_diag     (chol_eng_min_diag[engine*UST_WIDE_W+:UST_WIDE_W]),
-          .eng_trace        (chol_eng_trace[engine*UST_WIDE_W+:UST_WIDE_W]),
+          .eng_trace        (chol_eng_trace[engine*UST_XWIDE_W+:UST_XWIDE_W]),
           .eng_max_diag     (chol_eng_max_diag[engine*UST_WIDE_W+:UST_WIDE_W]),
-          .eng_dnorm        (chol_eng_dnorm[engine*UST_WIDE_W+:UST_WIDE_W])
+          .eng_dnorm        (chol_eng_dnorm[engine*UST_XWIDE_W+:UST_XWIDE_W])
       );
     end
   endgenerate
@@ -639,14 +652,14 @@ module ust_chol (
   // a done pulse is followed by a quiet cycle, so the results hold for two
   reg chol_done;
   reg [UST_SLOT_W-1:0] chol_done_slot;
-  reg [UST_WIDE_W-1:0] chol_ynorm;
-  reg [UST_WIDE_W-1:0] chol_xnorm;
+  reg [UST_XWIDE_W-1:0] chol_ynorm;
+  reg [UST_XWIDE_W-1:0] chol_xnorm;
   reg chol_infeasible;
   reg chol_pivot_fail;
   reg [UST_WIDE_W-1:0] chol_min_diag;
-  reg [UST_WIDE_W-1:0] chol_trace;
+  reg [UST_XWIDE_W-1:0] chol_trace;
   reg [UST_WIDE_W-1:0] chol_max_diag;
-  reg [UST_WIDE_W-1:0] chol_dnorm;
+  reg [UST_XWIDE_W-1:0] chol_dnorm;
 
   assign chol_retire = (chol_finish != {ENGINES{1'b0}}) && !chol_done;
 
@@ -654,26 +667,26 @@ module ust_chol (
     if (!rst_n) begin
       chol_done <= 1'b0;
       chol_done_slot <= {UST_SLOT_W{1'b0}};
-      chol_ynorm <= UST_WIDE_ZERO;
-      chol_xnorm <= UST_WIDE_ZERO;
+      chol_ynorm <= {UST_XWIDE_W{1'b0}};
+      chol_xnorm <= {UST_XWIDE_W{1'b0}};
       chol_infeasible <= 1'b0;
       chol_pivot_fail <= 1'b0;
       chol_min_diag <= UST_WIDE_ZERO;
-      chol_trace <= UST_WIDE_ZERO;
+      chol_trace <= {UST_XWIDE_W{1'b0}};
       chol_max_diag <= UST_WIDE_ZERO;
-      chol_dnorm <= UST_WIDE_ZERO;
+      chol_dnorm <= {UST_XWIDE_W{1'b0}};
     end else begin
       chol_done <= chol_retire;
       if (chol_retire) begin
         chol_done_slot <= pick_slot(chol_slot_flat, chol_retire_pick);
-        chol_ynorm <= pick_word(chol_eng_ynorm, chol_retire_pick);
-        chol_xnorm <= pick_word(chol_eng_xnorm, chol_retire_pick);
+        chol_ynorm <= pick_xword(chol_eng_ynorm, chol_retire_pick);
+        chol_xnorm <= pick_xword(chol_eng_xnorm, chol_retire_pick);
         chol_infeasible <= pick_bit(chol_eng_infeasible, chol_retire_pick);
         chol_pivot_fail <= pick_bit(chol_eng_pivot_fail, chol_retire_pick);
         chol_min_diag <= pick_word(chol_eng_min_diag, chol_retire_pick);
-        chol_trace <= pick_word(chol_eng_trace, chol_retire_pick);
+        chol_trace <= pick_xword(chol_eng_trace, chol_retire_pick);
         chol_max_diag <= pick_word(chol_eng_max_diag, chol_retire_pick);
-        chol_dnorm <= pick_word(chol_eng_dnorm, chol_retire_pick);
+        chol_dnorm <= pick_xword(chol_eng_dnorm, chol_retire_pick);
       end
     end
   end

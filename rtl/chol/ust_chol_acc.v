@@ -25,34 +25,36 @@ module ust_chol_acc (
   input rst_n;
   input acc_clear;
   input acc_in_valid;
-  input [UST_WIDE_W-1:0] acc_in;
+  input [UST_XWIDE_W-1:0] acc_in;
   input acc_flush;
   output acc_done;
-  output [UST_WIDE_W-1:0] acc_sum;
+  output [UST_XWIDE_W-1:0] acc_sum;
 
   reg acc_zeroing;
   reg [PHASE_W-1:0] acc_zero_left;
   reg acc_flushing;
   reg [FLUSH_W-1:0] acc_flush_step;
   reg acc_done;
-  reg [UST_WIDE_W-1:0] acc_sum;
-  reg [UST_WIDE_W-1:0] acc_hold;
-  reg [UST_WIDE_W-1:0] acc_add_a;
-  reg [UST_WIDE_W-1:0] acc_add_b;
-  wire [UST_WIDE_W-1:0] acc_add_y;
+  reg [UST_XWIDE_W-1:0] acc_sum;
+  reg [UST_XWIDE_W-1:0] acc_hold;
+  reg [UST_XWIDE_W-1:0] acc_add_a;
+  reg [UST_XWIDE_W-1:0] acc_add_b;
+  wire [UST_XWIDE_W-1:0] acc_add_y;
 
   // The four partial sums circulate through the adder, one per phase, so a new
   // term can enter every cycle. The flush folds them as (p0 + p1) + (p2 + p3).
   always @(*) begin
-    acc_add_a = acc_in_valid ? acc_in : UST_WIDE_ZERO;
-    acc_add_b = acc_zeroing ? UST_WIDE_ZERO : acc_add_y;
+    acc_add_a = acc_in_valid ? acc_in : {UST_XWIDE_W{1'b0}};
+    acc_add_b = acc_zeroing ? {UST_XWIDE_W{1'b0}} : acc_add_y;
     if (acc_flushing) begin
       acc_add_a = acc_hold;
       acc_add_b = acc_add_y;
     end
   end
 
-  ust_fp_add u_add (
+  ust_fp_add #(
+      .EXP_W(UST_XEXP_W)
+  ) u_add (
       .clk(clk),
       .a  (acc_add_a),
       .b  (acc_add_b),

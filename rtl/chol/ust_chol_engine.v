@@ -68,6 +68,7 @@ module ust_chol_engine (
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam SIGN_BIT = UST_WIDE_W - 1;
   localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam [UST_XEXP_W-1:0] XEXP_ABOVE_WIDE = UST_EXP_SAT - UST_EXP_BIAS + UST_XEXP_BIAS;
   localparam D_W = 2 * UST_CWIDE_W;
 
   // op kinds and pipeline depths
@@ -119,14 +120,14 @@ module ust_chol_engine (
   output [X_W-1:0] eng_x_wr_data;
   output eng_finish;
   input eng_retire;
-  output [UST_WIDE_W-1:0] eng_ynorm;
-  output [UST_WIDE_W-1:0] eng_xnorm;
+  output [UST_XWIDE_W-1:0] eng_ynorm;
+  output [UST_XWIDE_W-1:0] eng_xnorm;
   output eng_infeasible;
   output eng_pivot_fail;
   output [UST_WIDE_W-1:0] eng_min_diag;
-  output [UST_WIDE_W-1:0] eng_trace;
+  output [UST_XWIDE_W-1:0] eng_trace;
   output [UST_WIDE_W-1:0] eng_max_diag;
-  output [UST_WIDE_W-1:0] eng_dnorm;
+  output [UST_XWIDE_W-1:0] eng_dnorm;
 
 
   function is_sat;
@@ -142,6 +143,14 @@ module ust_chol_engine (
     input [UST_WIDE_W-1:0] value;
     begin
       exp_of = value[SIGN_BIT-1:EXP_LSB];
+    end
+  endfunction
+
+  // an extended norm of 2^128 or more, beyond the largest finite wide value
+  function above_wide;
+    input [UST_XWIDE_W-1:0] value;
+    begin
+      above_wide = (value[UST_XWIDE_W-2:EXP_LSB] >= XEXP_ABOVE_WIDE);
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -515,10 +524,10 @@ module ust_chol_engine (
   // norms and diagonal sums
   wire chol_norm_x_busy;
   wire chol_norm_done;
-  wire [UST_WIDE_W-1:0] chol_norm_dnorm;
-  wire [UST_WIDE_W-1:0] chol_norm_ynorm;
-  wire [UST_WIDE_W-1:0] chol_norm_xnorm;
-  wire [UST_WIDE_W-1:0] chol_norm_trace;
+  wire [UST_XWIDE_W-1:0] chol_norm_dnorm;
+  wire [UST_XWIDE_W-1:0] chol_norm_ynorm;
+  wire [UST_XWIDE_W-1:0] chol_norm_xnorm;
+  wire [UST_XWIDE_W-1:0] chol_norm_trace;
 
   ust_chol_norm u_norm (
       .clk             (clk),
@@ -597,10 +606,10 @@ module ust_chol_engine (
 
   assign eng_ynorm = chol_norm_ynorm;
   assign eng_xnorm = chol_norm_xnorm;
-  assign eng_infeasible = chol_fail_seen || chol_sat_seen || is_sat(
-      exp_of(chol_norm_ynorm)
-  ) || is_sat(
-      exp_of(chol_norm_xnorm)
+  assign eng_infeasible = chol_fail_seen || chol_sat_seen || above_wide(
+      chol_norm_ynorm
+  ) || above_wide(
+      chol_norm_xnorm
   );
   assign eng_pivot_fail = chol_fail_seen;
   assign eng_min_diag = chol_min_run;

@@ -44,6 +44,10 @@ module ust_chol_norm (
   localparam [IDX_W-1:0] BEAT_STEP = BEAT_LANES;
   localparam AGE_W = 3;
   localparam [AGE_W-1:0] AGE_SETTLED = 5;
+  localparam SIGN_BIT = UST_WIDE_W - 1;
+  localparam EXP_LSB = UST_WIDE_FRAC_W;
+  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam [UST_XEXP_W-1:0] XEXP_SHIFT = UST_XEXP_BIAS - UST_EXP_BIAS;
 
   input clk;
   input rst_n;
@@ -62,12 +66,38 @@ module ust_chol_norm (
   input [ROW_W-1:0] norm_x_row;
   output norm_x_busy;
   output norm_done;
-  output [UST_WIDE_W-1:0] norm_dnorm;
-  output [UST_WIDE_W-1:0] norm_ynorm;
-  output [UST_WIDE_W-1:0] norm_xnorm;
-  output [UST_WIDE_W-1:0] norm_trace;
+  output [UST_XWIDE_W-1:0] norm_dnorm;
+  output [UST_XWIDE_W-1:0] norm_ynorm;
+  output [UST_XWIDE_W-1:0] norm_xnorm;
+  output [UST_XWIDE_W-1:0] norm_trace;
 
   genvar lane;
+
+  // The diagonal of B is widened to the extended format in a register of its own, so that no
+  // conversion sits in front of the trace adder. Its rows are counted as they leave it.
+  reg norm_trace_valid_s1;
+  reg [UST_XWIDE_W-1:0] norm_trace_s1;
+  wire [UST_EXP_W-1:0] norm_trace_exp = norm_trace_in[SIGN_BIT-1:EXP_LSB];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_trace_valid_s1 <= 1'b0;
+    end else begin
+      norm_trace_valid_s1 <= norm_trace_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (norm_trace_exp == {UST_EXP_W{1'b0}}) begin
+      norm_trace_s1 <= {UST_XWIDE_W{1'b0}};
+    end else if (norm_trace_exp == EXP_SAT) begin
+      norm_trace_s1 <= {norm_trace_in[SIGN_BIT], {UST_XEXP_W{1'b1}}, {UST_WIDE_FRAC_W{1'b0}}};
+    end else begin
+      norm_trace_s1 <= {
+        norm_trace_in[SIGN_BIT], {2'b00, norm_trace_exp} + XEXP_SHIFT, norm_trace_in[EXP_LSB-1:0]
+      };
+    end
+  end
 
   // row serializers
   reg norm_y_busy;
@@ -135,7 +165,7 @@ module ust_chol_norm (
       if (norm_d_valid) begin
         norm_d_rows <= norm_d_rows + 1'b1;
       end
-      if (norm_trace_valid) begin
+      if (norm_trace_valid_s1) begin
         norm_t_rows <= norm_t_rows + 1'b1;
       end
     end
@@ -183,48 +213,56 @@ module ust_chol_norm (
     norm_beat_s1 <= norm_beat;
   end
 
-  // squares
-  wire [2*BEAT_LANES*UST_WIDE_W-1:0] norm_square;
+  // squares and sums at the extended exponent range
+  wire [2*BEAT_LANES*UST_XWIDE_W-1:0] norm_square;
 
   generate
     for (lane = 0; lane < 2 * BEAT_LANES; lane = lane + 1) begin : g_square
-      ust_fp_mul u_square (
+      ust_fp_mul #(
+          .OUT_EXP_W(UST_XEXP_W)
+      ) u_square (
           .clk(clk),
           .a  (norm_beat_s1[lane*UST_WIDE_W+:UST_WIDE_W]),
           .b  (norm_beat_s1[lane*UST_WIDE_W+:UST_WIDE_W]),
-          .y  (norm_square[lane*UST_WIDE_W+:UST_WIDE_W])
+          .y  (norm_square[lane*UST_XWIDE_W+:UST_XWIDE_W])
       );
     end
   endgenerate
 
   // magnitudes, then a two-level tree
-  wire [BEAT_LANES*UST_WIDE_W-1:0] norm_mag;
-  wire [2*UST_WIDE_W-1:0] norm_pair;
-  wire [UST_WIDE_W-1:0] norm_beat_sum;
+  wire [BEAT_LANES*UST_XWIDE_W-1:0] norm_mag;
+  wire [2*UST_XWIDE_W-1:0] norm_pair;
+  wire [UST_XWIDE_W-1:0] norm_beat_sum;
 
   generate
     for (lane = 0; lane < BEAT_LANES; lane = lane + 1) begin : g_mag
-      ust_fp_add u_mag (
+      ust_fp_add #(
+          .EXP_W(UST_XEXP_W)
+      ) u_mag (
           .clk(clk),
-          .a  (norm_square[2*lane*UST_WIDE_W+:UST_WIDE_W]),
-          .b  (norm_square[(2*lane+1)*UST_WIDE_W+:UST_WIDE_W]),
-          .y  (norm_mag[lane*UST_WIDE_W+:UST_WIDE_W])
+          .a  (norm_square[2*lane*UST_XWIDE_W+:UST_XWIDE_W]),
+          .b  (norm_square[(2*lane+1)*UST_XWIDE_W+:UST_XWIDE_W]),
+          .y  (norm_mag[lane*UST_XWIDE_W+:UST_XWIDE_W])
       );
     end
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_pair
-      ust_fp_add u_pair (
+      ust_fp_add #(
+          .EXP_W(UST_XEXP_W)
+      ) u_pair (
           .clk(clk),
-          .a  (norm_mag[2*lane*UST_WIDE_W+:UST_WIDE_W]),
-          .b  (norm_mag[(2*lane+1)*UST_WIDE_W+:UST_WIDE_W]),
-          .y  (norm_pair[lane*UST_WIDE_W+:UST_WIDE_W])
+          .a  (norm_mag[2*lane*UST_XWIDE_W+:UST_XWIDE_W]),
+          .b  (norm_mag[(2*lane+1)*UST_XWIDE_W+:UST_XWIDE_W]),
+          .y  (norm_pair[lane*UST_XWIDE_W+:UST_XWIDE_W])
       );
     end
   endgenerate
 
-  ust_fp_add u_beat_sum (
+  ust_fp_add #(
+      .EXP_W(UST_XEXP_W)
+  ) u_beat_sum (
       .clk(clk),
-      .a  (norm_pair[UST_WIDE_W-1:0]),
-      .b  (norm_pair[2*UST_WIDE_W-1:UST_WIDE_W]),
+      .a  (norm_pair[UST_XWIDE_W-1:0]),
+      .b  (norm_pair[2*UST_XWIDE_W-1:UST_XWIDE_W]),
       .y  (norm_beat_sum)
   );
 
@@ -354,8 +392,8 @@ module ust_chol_norm (
       .clk         (clk),
       .rst_n       (rst_n),
       .acc_clear   (norm_clear),
-      .acc_in_valid(norm_trace_valid),
-      .acc_in      (norm_trace_in),
+      .acc_in_valid(norm_trace_valid_s1),
+      .acc_in      (norm_trace_s1),
       .acc_flush   (norm_flush_t && !norm_clear),
       .acc_done    (norm_done_t),
       .acc_sum     (norm_trace)

@@ -6,7 +6,7 @@ module ust_chol_checker (
     input logic chol_ready,
     input logic chol_done,
     input logic [1:0] chol_done_slot,
-    input logic [32*6+1:0] chol_results,
+    input logic [34*4+32*2+1:0] chol_results,
     input logic [1:0] pwr_x_slot,
     input logic mac_x_req,
     input logic chol_mem_req,

@@ -52,14 +52,14 @@ module tb_chol (
   output chol_ready;
   output chol_done;
   output [UST_SLOT_W-1:0] chol_done_slot;
-  output [UST_WIDE_W-1:0] chol_ynorm;
-  output [UST_WIDE_W-1:0] chol_xnorm;
+  output [UST_XWIDE_W-1:0] chol_ynorm;
+  output [UST_XWIDE_W-1:0] chol_xnorm;
   output chol_infeasible;
   output chol_pivot_fail;
   output [UST_WIDE_W-1:0] chol_min_diag;
-  output [UST_WIDE_W-1:0] chol_trace;
+  output [UST_XWIDE_W-1:0] chol_trace;
   output [UST_WIDE_W-1:0] chol_max_diag;
-  output [UST_WIDE_W-1:0] chol_dnorm;
+  output [UST_XWIDE_W-1:0] chol_dnorm;
   input [UST_SLOT_W-1:0] pwr_x_slot;
   output chol_mem_req;
   output [2:0] chol_mem_region;

@@ -1,5 +1,6 @@
 import collections
 import random
+from fractions import Fraction
 
 import cocotb
 import numpy as np
@@ -7,6 +8,7 @@ import scipy.linalg
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
+import ust_fp
 import ust_model as um
 
 CLOCK_NS = 2.5
@@ -53,6 +55,15 @@ def quantize(z):
 
 def is_sat(bits):
     return ((bits >> 23) & 0xFF) == 255
+
+
+# the norms and tr(B) come in the extended format
+def from_xwide(bits):
+    return ust_fp.xwide_to_float(bits)
+
+
+def is_xsat(bits):
+    return ust_fp.x_is_sat(bits)
 
 
 class Probe:
@@ -302,7 +313,7 @@ def tolerance(size, cond):
     return 4.0 * (3 * size + 1) * UNIT * cond
 
 
-def check_probe(log, probe, out, xmat, label):
+def check_probe(log, probe, out, xmat, label, infeasible=0):
     ymat, xref, cond = probe.reference()
     size = probe.size
     tol_x = tolerance(size, cond)
@@ -312,8 +323,8 @@ def check_probe(log, probe, out, xmat, label):
 
     ynorm_ref = float(np.linalg.norm(ymat) ** 2)
     xnorm_ref = float(np.linalg.norm(xref) ** 2)
-    ynorm = from_wide(out["ynorm"])
-    xnorm = from_wide(out["xnorm"])
+    ynorm = from_xwide(out["ynorm"])
+    xnorm = from_xwide(out["xnorm"])
     err_yn = abs(ynorm - ynorm_ref) / ynorm_ref
     err_xn = abs(xnorm - xnorm_ref) / xnorm_ref
     assert err_yn <= 2 * tol_y, f"{label}: ||Y||^2 {ynorm:.6e} against {ynorm_ref:.6e}"
@@ -330,10 +341,11 @@ def check_probe(log, probe, out, xmat, label):
     dnorm_ref = float(np.sum(np.abs(probe.dmat) ** 2))
     trace_ref = float(np.sum(diag))
     sum_tol = (2 * size + 4) * UNIT
-    assert abs(from_wide(out["dnorm"]) - dnorm_ref) <= sum_tol * dnorm_ref, f"{label}: ||D||^2"
-    assert abs(from_wide(out["trace"]) - trace_ref) <= sum_tol * trace_ref, f"{label}: trace"
+    assert abs(from_xwide(out["dnorm"]) - dnorm_ref) <= sum_tol * dnorm_ref, f"{label}: ||D||^2"
+    assert abs(from_xwide(out["trace"]) - trace_ref) <= sum_tol * trace_ref, f"{label}: trace"
     assert from_wide(out["max_diag"]) == float(np.max(diag)), f"{label}: max diagonal"
-    assert out["pivot_fail"] == 0 and out["infeasible"] == 0, f"{label}: flagged infeasible"
+    assert out["pivot_fail"] == 0, f"{label}: a pivot failed"
+    assert out["infeasible"] == infeasible, f"{label}: infeasible {out['infeasible']}, {infeasible} wanted"
     log.info(
         "%s: L=%d cond=%.1e mu=%.3e X err %.2e (tol %.2e) ||Y||^2 err %.2e ||X||^2 err %.2e",
         label, size, cond, mu, err_x, tol_x, err_yn, err_xn,
@@ -449,7 +461,8 @@ async def test_pivot_fail(dut):
 
 @cocotb.test()
 async def test_saturation(dut):
-    """A tiny B against a large D overflows ||Y||^2, and a saturated B entry saturates the solve."""
+    """A tiny B against a large D puts ||Y||^2 above the wide range and saturates X, and a
+    saturated B entry saturates the solve."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(41)
@@ -457,15 +470,82 @@ async def test_saturation(dut):
     streams = [1] * size
     gram = hermitian_from_upper(np.eye(size) * 1e-30)
     dmat = random_d(rng, streams, scale=1e10)
-    out, _ = await bench.run(Probe(gram, dmat, streams, 0.0), 2)
+    probe = Probe(gram, dmat, streams, 0.0)
+    out, _ = await bench.run(probe, 2)
+    ymat, _, _ = probe.reference()
+    ynorm_ref = float(np.linalg.norm(ymat) ** 2)
+    assert ynorm_ref > 2.0**128
     assert out["infeasible"] == 1 and out["pivot_fail"] == 0
-    assert is_sat(out["ynorm"]), "||Y||^2 did not saturate"
+    ynorm = from_xwide(out["ynorm"])
+    assert abs(ynorm - ynorm_ref) <= 2 * tolerance(size, 1.0) * ynorm_ref, f"||Y||^2 {ynorm:.6e} against {ynorm_ref:.6e}"
+    assert is_xsat(out["xnorm"]), "X saturated but ||X||^2 did not"
 
     gram = random_probe(rng, size, 10.0, 0.0).gram
     gram[1, 2] = complex(3.5e38, 0.0)
     gram[2, 1] = np.conj(gram[1, 2])
     out, _ = await bench.run(Probe(gram, random_d(rng, streams), streams, 0.0), 3)
     assert out["infeasible"] == 1, "saturated B entry not flagged"
+
+
+def check_x_sum(log, out, xmat, label):
+    """||X||_F^2 against the exact sum of squares of the X that the probe wrote. Every term is
+    positive, so each rounding adds at most one unit roundoff of the sum along its chain: the
+    square, three tree levels, the beats of one partial sum and the two levels that fold them."""
+    exact = sum(Fraction(z.real) ** 2 + Fraction(z.imag) ** 2 for z in xmat.flat)
+    size = xmat.shape[0]
+    chain = 6 + size * ((size + 3) // 4)
+    got = ust_fp.xvalue(out["xnorm"])
+    err = abs(got - exact) / exact
+    log.info("%s: ||X||^2 %.6e, relative error %.2e to the sum of the X read back", label, float(got), float(err))
+    assert err <= chain * Fraction(UNIT), f"{label}: ||X||^2 {float(got):.6e} against {float(exact):.6e}"
+
+
+def scaled_probe(rng, size, cond, b_scale, d_scale, mu_rel=0.0):
+    q = random_unitary(rng, size)
+    eig = np.logspace(0, -np.log10(cond), size) * b_scale
+    gram = hermitian_from_upper((q * eig) @ q.conj().T)
+    streams = random_streams(rng, size)
+    dmat = random_d(rng, streams, d_scale)
+    return Probe(gram, dmat, streams, mu_rel * float(np.trace(gram).real) / size)
+
+
+@cocotb.test()
+async def test_norm_range(dut):
+    """Norms and tr(B) outside the wide range: X near 2^-80, ||Y||^2, ||X||^2 and ||D||^2 above
+    2^128, and tr(B) above 2^128. A norm above the largest wide value makes the probe infeasible."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(43)
+    size = bench.lmax
+    cases = [
+        ("X near 2^-80", scaled_probe(rng, size, 10.0, 2.0**80, 1.0), 0),
+        ("X near 2^-80, mu > 0", scaled_probe(rng, size, 10.0, 2.0**80, 1.0, 0.05), 0),
+        ("Y and X near 2^70", scaled_probe(rng, size, 10.0, 1.0, 2.0**70), 1),
+        ("Y and X near 2^70, mu > 0", scaled_probe(rng, size, 10.0, 1.0, 2.0**70, 0.1), 1),
+        ("Y and X near 2^52", scaled_probe(rng, size, 10.0, 1.0, 2.0**52), 0),
+        ("diagonal of B near 2^127", scaled_probe(rng, size, 2.0, 2.0**127, 2.0**63), 0),
+    ]
+    for n, (label, probe, infeasible) in enumerate(cases):
+        ymat, xref, _ = probe.reference()
+        ynorm_ref = float(np.linalg.norm(ymat) ** 2)
+        xnorm_ref = float(np.linalg.norm(xref) ** 2)
+        trace_ref = float(np.trace(probe.gram).real)
+        dnorm_ref = float(np.sum(np.abs(probe.dmat) ** 2))
+        log_range = [np.log2(v) for v in (ynorm_ref, xnorm_ref, dnorm_ref, trace_ref)]
+        dut._log.info("%s: log2 of ||Y||^2, ||X||^2, ||D||^2, tr(B): %.1f %.1f %.1f %.1f", label, *log_range)
+        if n < 2:
+            assert xnorm_ref < 2.0**-140 and np.max(np.abs(xref)) < 2.0**-70
+        elif infeasible:
+            assert min(ynorm_ref, xnorm_ref, dnorm_ref) > 2.0**136 and np.max(np.abs(xref)) < 2.0**100
+        elif n == 4:
+            assert 2.0**96 < min(ynorm_ref, xnorm_ref) and max(ynorm_ref, xnorm_ref, dnorm_ref) < 2.0**126
+        else:
+            assert trace_ref > 2.0**128
+        slot = n % 4
+        out, _ = await bench.run(probe, slot)
+        xmat = await bench.read_x(slot, size)
+        check_probe(dut._log, probe, out, xmat, label, infeasible)
+        check_x_sum(dut._log, out, xmat, label)
 
 
 @cocotb.test()
@@ -530,13 +610,13 @@ def check_absent(log, probe, out, xmat, label, tol=None):
     err_x = np.linalg.norm(xmat - ref.x) / np.linalg.norm(ref.x)
     assert err_x <= tol, f"{label}: X error {err_x:.3e} above {tol:.3e}"
     for name, want in (("ynorm", ref.y2), ("xnorm", ref.x2)):
-        got = from_wide(out[name])
+        got = from_xwide(out[name])
         assert abs(got - want) <= 2 * tol * want, f"{label}: {name} {got:.6e} against {want:.6e}"
     diag = np.real(np.diag(probe.gram))
     sum_tol = (2 * probe.size + 4) * UNIT
     dnorm_ref = float(np.sum(np.abs(probe.dmat[rows, :]) ** 2))
-    assert abs(from_wide(out["dnorm"]) - dnorm_ref) <= sum_tol * dnorm_ref, f"{label}: ||D||^2"
-    assert abs(from_wide(out["trace"]) - np.sum(diag)) <= sum_tol * np.sum(diag), f"{label}: trace"
+    assert abs(from_xwide(out["dnorm"]) - dnorm_ref) <= sum_tol * dnorm_ref, f"{label}: ||D||^2"
+    assert abs(from_xwide(out["trace"]) - np.sum(diag)) <= sum_tol * np.sum(diag), f"{label}: trace"
     assert from_wide(out["min_diag"]) == float(np.min(diag[rows])), f"{label}: min_diag"
     assert from_wide(out["max_diag"]) == float(np.max(diag)), f"{label}: max_diag"
     log.info("%s: layers %s absent, X err %.2e (tol %.2e)", label, [int(j) for j in np.flatnonzero(absent)], err_x, tol)
@@ -584,7 +664,7 @@ async def test_absent_layers(dut):
     out, _ = await bench.run(probe, 1)
     xmat = await bench.read_x(1, size)
     assert out["infeasible"] == 0 and out["pivot_fail"] == 0
-    assert from_wide(out["ynorm"]) == 0.0 and from_wide(out["xnorm"]) == 0.0 and from_wide(out["dnorm"]) == 0.0
+    assert out["ynorm"] == 0 and out["xnorm"] == 0 and out["dnorm"] == 0 and out["trace"] == 0
     assert not np.any(xmat), "X of an all-absent probe is not zero"
 
 
@@ -630,7 +710,7 @@ def saturating_probe(rng, size, huge):
 def assert_flagged(out, label):
     assert out["infeasible"] == 1, f"{label}: a saturated factor entry left the probe feasible"
     assert out["pivot_fail"] == 0, f"{label}: a pivot failed, so the flag was not tested alone"
-    assert not is_sat(out["ynorm"]) and not is_sat(out["xnorm"]), f"{label}: a norm saturated"
+    assert not is_xsat(out["ynorm"]) and not is_xsat(out["xnorm"]), f"{label}: a norm saturated"
 
 
 @cocotb.test()

@@ -12,8 +12,9 @@ from test_chol import (
     check_probe,
     first_failing_row,
     from_wide,
+    from_xwide,
     hermitian_from_upper,
-    is_sat,
+    is_xsat,
     quantize,
     random_d,
     random_unitary,
@@ -255,17 +256,20 @@ async def test_range_top_diagonal(dut):
     ymat, xref, cond = probe.reference()
     err, tol = x_error(probe, xmat)
     ynorm_ref = float(np.linalg.norm(ymat) ** 2)
-    ynorm = from_wide(out["ynorm"])
+    xnorm_ref = float(np.linalg.norm(xref) ** 2)
+    ynorm = from_xwide(out["ynorm"])
+    xnorm = from_xwide(out["xnorm"])
     dut._log.info(
         "B = 2^126 [[1,.5],[.5,1]], mu = 2^125: X err %.3e (tol %.3e), ||Y||^2 %.6e against %.6e, "
         "||X||^2 %.3e against %.3e, infeasible %d",
-        err, tol, ynorm, ynorm_ref, from_wide(out["xnorm"]), float(np.linalg.norm(xref) ** 2),
-        out["infeasible"],
+        err, tol, ynorm, ynorm_ref, xnorm, xnorm_ref, out["infeasible"],
     )
-    # every square in ||X||^2 is below 2^-126 and flushes by the number format, so the sum is not checked
+    # every square in ||X||^2 is below 2^-126, which the extended format holds
+    assert np.max(np.abs(xref)) ** 2 < 2.0**-126
     assert out["pivot_fail"] == 0 and out["infeasible"] == 0, "feasible probe flagged"
     assert err <= tol, f"X error {err:.3e} above {tol:.3e}"
     assert abs(ynorm - ynorm_ref) <= 2 * tol * ynorm_ref, "||Y||^2 off"
+    assert abs(xnorm - xnorm_ref) <= 2 * tol * xnorm_ref, "||X||^2 off"
 
 
 @cocotb.test()
@@ -293,7 +297,7 @@ async def test_infeasible_rule(dut):
             "case %d L=%d: largest |b_ij|^2 %.3e, ||Y||^2 %.3e ||X||^2 %.3e, infeasible %d pivot_fail %d "
             "ynorm sat %d xnorm sat %d, X err %.3e (tol %.3e)",
             n, probe.size, big, ynorm_ref, xnorm_ref, out["infeasible"], out["pivot_fail"],
-            is_sat(out["ynorm"]), is_sat(out["xnorm"]), err, tol,
+            is_xsat(out["ynorm"]), is_xsat(out["xnorm"]), err, tol,
         )
         if out["infeasible"]:
             flagged.append(n)
