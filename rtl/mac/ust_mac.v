@@ -95,7 +95,7 @@ module ust_mac (
   input [UST_DIM_W*UST_K_MAX-1:0] ctl_user_layer0;
   input [UST_USER_W*UST_L_MAX-1:0] ctl_layer_user;
   output reg mac_done;
-  output reg [UST_WIDE_W-1:0] mac_pv;
+  output reg [UST_XWIDE_W-1:0] mac_pv;
   output [UST_DIM_W-1:0] mac_hv_rows;
   output mac_mema_req;
   output [2:0] mac_mema_region;
@@ -422,7 +422,7 @@ module ust_mac (
   // power of the written V
   wire mac_quiet = mac_busy && !mac_seq_busy && !mac_pipe_busy && !mac_drain_busy;
   wire mac_pw_done;
-  wire [UST_WIDE_W-1:0] mac_pw_sum;
+  wire [UST_XWIDE_W-1:0] mac_pw_sum;
 
   ust_mac_power u_power (
       .clk(clk),
@@ -444,7 +444,7 @@ module ust_mac (
     if (!rst_n) begin
       mac_busy <= 1'b0;
       mac_done <= 1'b0;
-      mac_pv   <= UST_WIDE_ZERO;
+      mac_pv   <= {UST_XWIDE_W{1'b0}};
     end else begin
       mac_done <= 1'b0;
       if (mac_accept) begin

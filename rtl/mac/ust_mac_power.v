@@ -38,7 +38,7 @@ module ust_mac_power (
   input [UST_LANES-1:0] mac_memw_mask;
   input [VEC_W-1:0] mac_memw_wdata;
   output reg mac_pw_done;
-  output reg [UST_WIDE_W-1:0] mac_pw_sum;
+  output reg [UST_XWIDE_W-1:0] mac_pw_sum;
 
   // values as the memory stores them, zero on lanes not written
   reg [VEC_W-1:0] pw_val_s1;
@@ -77,59 +77,67 @@ module ust_mac_power (
     end
   endgenerate
 
-  // |v|^2 per lane
-  wire [UST_WIDE_W*UST_LANES-1:0] pw_mag;
+  // |v|^2 per lane, squares and sums at the extended exponent range
+  wire [UST_XWIDE_W*UST_LANES-1:0] pw_mag;
   generate
     for (lane = 0; lane < UST_LANES; lane = lane + 1) begin : g_mag
-      wire [UST_WIDE_W-1:0] pw_re2;
-      wire [UST_WIDE_W-1:0] pw_im2;
+      wire [UST_XWIDE_W-1:0] pw_re2;
+      wire [UST_XWIDE_W-1:0] pw_im2;
 
-      ust_fp_mul u_mul_re (
+      ust_fp_mul #(
+          .OUT_EXP_W(UST_XEXP_W)
+      ) u_mul_re (
           .clk(clk),
           .a  (pw_val_s1[lane*UST_CWIDE_W+:UST_WIDE_W]),
           .b  (pw_val_s1[lane*UST_CWIDE_W+:UST_WIDE_W]),
           .y  (pw_re2)
       );
 
-      ust_fp_mul u_mul_im (
+      ust_fp_mul #(
+          .OUT_EXP_W(UST_XEXP_W)
+      ) u_mul_im (
           .clk(clk),
           .a  (pw_val_s1[lane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]),
           .b  (pw_val_s1[lane*UST_CWIDE_W+UST_WIDE_W+:UST_WIDE_W]),
           .y  (pw_im2)
       );
 
-      ust_fp_add u_add (
+      ust_fp_add #(
+          .EXP_W(UST_XEXP_W)
+      ) u_add (
           .clk(clk),
           .a  (pw_re2),
           .b  (pw_im2),
-          .y  (pw_mag[lane*UST_WIDE_W+:UST_WIDE_W])
+          .y  (pw_mag[lane*UST_XWIDE_W+:UST_XWIDE_W])
       );
     end
   endgenerate
 
   // pairwise tree over the lanes, level 0 is the lane values
-  wire [UST_WIDE_W*UST_LANES-1:0] pw_tree[0:LEVELS];
+  wire [UST_XWIDE_W*UST_LANES-1:0] pw_tree[0:LEVELS];
   assign pw_tree[0] = pw_mag;
   genvar level;
   genvar node;
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_level
       for (node = 0; node < (UST_LANES >> (level + 1)); node = node + 1) begin : g_node
-        ust_fp_add u_add (
+        ust_fp_add #(
+            .EXP_W(UST_XEXP_W)
+        ) u_add (
             .clk(clk),
-            .a  (pw_tree[level][(2*node)*UST_WIDE_W+:UST_WIDE_W]),
-            .b  (pw_tree[level][(2*node+1)*UST_WIDE_W+:UST_WIDE_W]),
-            .y  (pw_tree[level+1][node*UST_WIDE_W+:UST_WIDE_W])
+            .a  (pw_tree[level][(2*node)*UST_XWIDE_W+:UST_XWIDE_W]),
+            .b  (pw_tree[level][(2*node+1)*UST_XWIDE_W+:UST_XWIDE_W]),
+            .y  (pw_tree[level+1][node*UST_XWIDE_W+:UST_XWIDE_W])
         );
       end
       if ((UST_LANES >> (level + 1)) < UST_LANES) begin : g_pad
-        assign pw_tree[level+1][UST_WIDE_W*UST_LANES-1:UST_WIDE_W*(UST_LANES>>(level+1))] = {
-          (UST_WIDE_W * (UST_LANES - (UST_LANES >> (level + 1)))) {1'b0}
+        assign pw_tree[level+1][UST_XWIDE_W*UST_LANES-1:UST_XWIDE_W*(UST_LANES>>(level+1))] = {
+          (UST_XWIDE_W * (UST_LANES - (UST_LANES >> (level + 1)))) {1'b0}
         };
       end
     end
   endgenerate
-  wire [UST_WIDE_W-1:0] pw_tree_out = pw_tree[LEVELS][UST_WIDE_W-1:0];
+  wire [UST_XWIDE_W-1:0] pw_tree_out = pw_tree[LEVELS][UST_XWIDE_W-1:0];
 
   // marks the cycles whose tree output carries a write
   reg [DEPTH-1:0] pw_live;
@@ -143,12 +151,14 @@ module ust_mac_power (
   reg [CNT_W-1:0] pw_count;
   reg [2:0] pw_state_next;
   reg [CNT_W-1:0] pw_count_next;
-  reg [UST_WIDE_W-1:0] pw_part[0:PHASES-1];
-  wire [UST_WIDE_W-1:0] pw_acc_a;
-  wire [UST_WIDE_W-1:0] pw_acc_b;
-  wire [UST_WIDE_W-1:0] pw_acc_y;
+  reg [UST_XWIDE_W-1:0] pw_part[0:PHASES-1];
+  wire [UST_XWIDE_W-1:0] pw_acc_a;
+  wire [UST_XWIDE_W-1:0] pw_acc_b;
+  wire [UST_XWIDE_W-1:0] pw_acc_y;
 
-  ust_fp_add u_acc (
+  ust_fp_add #(
+      .EXP_W(UST_XEXP_W)
+  ) u_acc (
       .clk(clk),
       .a  (pw_acc_a),
       .b  (pw_acc_b),
@@ -226,17 +236,17 @@ module ust_mac_power (
     end
   end
 
-  assign pw_acc_a = ({UST_WIDE_W{pw_a_acc}} & pw_acc_y) | ({UST_WIDE_W{pw_a_part0}} & pw_part[0]);
-  assign pw_acc_b = ({UST_WIDE_W{pw_b_tree}} & pw_tree_out) |
-      ({UST_WIDE_W{pw_b_part1}} & pw_part[1]) | ({UST_WIDE_W{pw_b_part2}} & pw_part[2]) |
-      ({UST_WIDE_W{pw_b_part3}} & pw_part[3]);
+  assign pw_acc_a = ({UST_XWIDE_W{pw_a_acc}} & pw_acc_y) | ({UST_XWIDE_W{pw_a_part0}} & pw_part[0]);
+  assign pw_acc_b = ({UST_XWIDE_W{pw_b_tree}} & pw_tree_out) |
+      ({UST_XWIDE_W{pw_b_part1}} & pw_part[1]) | ({UST_XWIDE_W{pw_b_part2}} & pw_part[2]) |
+      ({UST_XWIDE_W{pw_b_part3}} & pw_part[3]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pw_state <= ST_IDLE;
       pw_count <= {CNT_W{1'b0}};
       mac_pw_done <= 1'b0;
-      mac_pw_sum <= UST_WIDE_ZERO;
+      mac_pw_sum <= {UST_XWIDE_W{1'b0}};
     end else begin
       pw_state <= pw_state_next;
       pw_count <= pw_count_next;

@@ -5,7 +5,7 @@ module ust_mac_checker (
     input logic mac_busy,
     input logic [2:0] mac_op_q,
     input logic mac_done,
-    input logic [31:0] mac_pv,
+    input logic [33:0] mac_pv,
     input logic [6:0] mac_hv_rows,
     input logic mac_mema_req,
     input logic [2:0] mac_mema_region,

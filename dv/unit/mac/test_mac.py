@@ -313,7 +313,7 @@ def compare(tb, before, region_key, rows, cols, expected, what):
 
 def check_power(tb, v_written, what):
     ref = mm.power(v_written)
-    got = ust_fp.wide_to_float(tb.pv)
+    got = ust_fp.xwide_to_float(tb.pv)
     if np.isinf(ref) or np.isinf(got):
         ok = np.isinf(ref) and np.isinf(got) and ref > 0 and got > 0
         return [] if ok else [f"{what}: mac_pv {got} against {ref}"]
@@ -401,7 +401,7 @@ async def do_op(tb, op, job, hbuf=0, vbuf=0, scale=0, samples=6, label=""):
         fails += compare(tb, before, (RGN_V, vbuf), range(m), range(l), written, what)
         if op == MOP_RESCALE:
             if tb.pv != pv_before:
-                fails.append(f"{what}: mac_pv changed from {pv_before:#010x} to {tb.pv:#010x}")
+                fails.append(f"{what}: mac_pv changed from {pv_before:#011x} to {tb.pv:#011x}")
         else:
             fails += check_power(tb, written, what)
     return fails
@@ -596,7 +596,7 @@ async def test_job_sequence(dut):
     fill_job_data(tb, job, hbuf=1)
     fails = []
     fails += await do_op(tb, MOP_MF, job, hbuf=1, vbuf=0, label="seq ")
-    p = ust_fp.wide_to_float(tb.pv)
+    p = ust_fp.xwide_to_float(tb.pv)
     s = ust_fp.float_to_wide((1.0 / p) ** 0.5)
     fails += await do_op(tb, MOP_SCALE, job, vbuf=0, scale=s, label="seq ")
     fails += await do_op(tb, MOP_HV, job, hbuf=1, vbuf=0, label="seq ")
@@ -605,6 +605,37 @@ async def test_job_sequence(dut):
     fails += await do_op(tb, MOP_VX, job, vbuf=1, label="seq ")
     fails += await do_op(tb, MOP_SCALE, job, vbuf=1, scale=ust_fp.float_to_wide(0.75), label="seq ")
     fails += await do_op(tb, MOP_RESCALE, job, vbuf=1, scale=ust_fp.float_to_wide(1.5), label="seq ")
+    report(dut, fails)
+
+
+@cocotb.test()
+async def test_power_range(dut):
+    """mac_pv of a V whose parts lie near 2^66 or near 2^-70, so that every square leaves the wide
+    range, written by SCALE, MF and VX."""
+    tb = Bench(dut, 113)
+    rng = tb.rng
+    job = Job(tb.m_max, [(2, 2), (1, 1), (4, 1), (3, 2)])
+    await tb.start(job)
+
+    def near(power):
+        return complex(rng.gauss(0, 1), rng.gauss(0, 1)) * 2.0 ** (power + rng.uniform(-1, 1))
+
+    fails = []
+    for power in (66, -70):
+        for key in ((RGN_H, 0), (RGN_V, 0)):
+            arr = tb.mem[key]
+            for idx in np.ndindex(*arr.shape):
+                arr[idx] = fp24_pattern(near(power))
+        for idx in np.ndindex(*tb.mem[(RGN_G, 0)].shape):
+            tb.mem[(RGN_G, 0)][idx] = fp24_pattern(near(power // 2))
+        for idx in np.ndindex(*tb.x.shape):
+            tb.x[idx] = wide_pattern(near(power // 2))
+        for op, vbuf in ((MOP_SCALE, 0), (MOP_MF, 1), (MOP_VX, 1)):
+            fails += await do_op(tb, op, job, vbuf=vbuf, scale=ust_fp.WIDE_ONE, label=f"parts near 2^{power} ")
+            p = ust_fp.xwide_to_float(tb.pv)
+            dut._log.info(f"{OP_NAME[op]} with parts near 2^{power}: mac_pv 2^{np.log2(p):.2f}")
+            if not (p > 2.0**130 if power > 0 else 0 < p < 2.0**-120):
+                fails.append(f"{OP_NAME[op]} with parts near 2^{power}: mac_pv {p} is inside the wide range")
     report(dut, fails)
 
 
