@@ -187,7 +187,7 @@ module ust_top (
   wire ctl_mac_vbuf;
   wire [UST_WIDE_W-1:0] ctl_mac_scale;
   wire mac_done;
-  wire [UST_WIDE_W-1:0] mac_pv;
+  wire [UST_XWIDE_W-1:0] mac_pv;
   wire [UST_DIM_W-1:0] mac_hv_rows;
 
   // user unit
@@ -224,14 +224,14 @@ module ust_top (
   wire chol_ready;
   wire chol_done;
   wire [UST_SLOT_W-1:0] chol_done_slot;
-  wire [UST_WIDE_W-1:0] chol_ynorm;
-  wire [UST_WIDE_W-1:0] chol_xnorm;
+  wire [UST_XWIDE_W-1:0] chol_ynorm;
+  wire [UST_XWIDE_W-1:0] chol_xnorm;
   wire chol_infeasible;
   wire chol_pivot_fail;
   wire [UST_WIDE_W-1:0] chol_min_diag;
-  wire [UST_WIDE_W-1:0] chol_trace;
+  wire [UST_XWIDE_W-1:0] chol_trace;
   wire [UST_WIDE_W-1:0] chol_max_diag;
-  wire [UST_WIDE_W-1:0] chol_dnorm;
+  wire [UST_XWIDE_W-1:0] chol_dnorm;
   wire mac_x_req;
   wire [UST_LAYER_W-1:0] mac_x_row;
   wire [UST_LAYER_W-1:0] mac_x_col;
