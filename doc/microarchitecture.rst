@@ -219,8 +219,9 @@ Lane array
 ``ctl_mac_hbuf``, ``ctl_mac_vbuf`` and ``ctl_mac_scale``. ``ctl_mac_vbuf`` names the V buffer
 that HV reads or that MF, VX, SCALE and RESCALE write. ``mac_done`` pulses after the op's last
 write has been issued, and for MF, VX and SCALE after ``mac_pv`` is summed as well. ``mac_pv`` is
-the power of the V written by MF, VX and SCALE, summed in the wide format from the fp24 values as
-written, and keeps its value through the other ops. RESCALE writes what SCALE writes but sums no
+the power of the V written by MF, VX and SCALE, summed from the fp24 values as written, and keeps
+its value through the other ops. It is 34 bits wide, in the extended format of the interface
+specification ("Number formats"), because its squares and sums are rounded at that exponent range. RESCALE writes what SCALE writes but sums no
 power, so it ends about 50 cycles earlier.
 ``mac_hv_rows`` counts the HV rows fully written to HVS since the HV op started, one cycle after
 each row's last write, so a read that sees the count also sees the data.
@@ -351,21 +352,24 @@ two cycles apart. The job context must hold while probes are in flight.
      - 2
      - slot of the probe that finished
    * - ``chol_ynorm``, ``chol_xnorm``
-     - 32 each
-     - ||Y||_F^2 and ||X||_F^2
+     - 34 each
+     - ||Y||_F^2 and ||X||_F^2, extended format
    * - ``chol_infeasible``
      - 1
      - a pivot failed its relative test, a value the probe wrote or landed saturated, or
-       ||Y||_F^2 or ||X||_F^2 saturated
+       ||Y||_F^2 or ||X||_F^2 is 2^128 or more (above the largest finite wide value)
    * - ``chol_pivot_fail``
      - 1
      - a pivot failed its relative test
    * - ``chol_min_diag``
      - 32
      - smallest diagonal element of B over the present rows from 0 to the first failing row
-   * - ``chol_trace``, ``chol_max_diag``, ``chol_dnorm``
-     - 32 each
-     - tr(B), the largest diagonal element of B, ||D||_F^2 of the present rows
+   * - ``chol_trace``, ``chol_dnorm``
+     - 34 each
+     - tr(B) and ||D||_F^2 of the present rows, extended format
+   * - ``chol_max_diag``
+     - 32
+     - the largest diagonal element of B
 
 ``chol_infeasible`` covers the solver's part of the infeasibility rule of the interface
 specification ("Multiplier search"), and ``ust_pwr`` adds a saturated p and ||Y||_F^2 > 2^16 P.
@@ -492,7 +496,9 @@ Pipelines
      - 2 from read to queue
    * - norm accumulators (one a probe)
      - sum of squared magnitudes in beats of four lanes, then a pairwise tree and an
-       interleaved accumulator
+       interleaved accumulator, all in the extended format (``ust_fp_mul`` and ``ust_fp_add``
+       with the extended exponent), and tr(B) from the diagonal of B widened exactly a cycle
+       after it arrives
      - about 33 cycles from the last row to the result
 
 An op is granted to a row unit with its probe, kind, row and step. The grant is registered, and

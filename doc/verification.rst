@@ -725,6 +725,14 @@ Algorithm
        ``test_chol_review.test_range_tiny_correlated``, ``test_chol_review.test_range_large_b``,
        ``test_chol_review.test_range_top_diagonal``, ``test_chol_review.test_infeasible_rule``
      - not measured
+   * - solver norms and tr(B) outside the wide range: X near 2^-80, ||Y||_F^2, ||X||_F^2 and
+       ||D||_F^2 near 2^150 (infeasible), a norm near 2^113 (feasible), tr(B) near 2^130, each
+       ||X||_F^2 also against the exact sum of squares of the X read back
+     - ``test_chol.test_norm_range``, ``test_chol.test_saturation``
+     - not measured
+   * - power of V with parts near 2^66 and near 2^-70, written by SCALE, MF and VX
+     - ``test_mac.test_power_range``
+     - not measured
    * - singular B
      - ``test_chol.test_pivot_fail``, ``test_closure.test_numeric_pivot`` (a user whose own
        layer does not reach it)
