@@ -246,9 +246,8 @@ module ust_jdma_load (
     end
   end
 
-  // stage 1: the segment's beat and row
+  // stage 1: the segment's row, its beat held in the converters
   reg seg_valid_s1;
-  reg [UST_JEV_AXI_DW-1:0] seg_beat_s1;
   reg [UST_BF_EXP_W-1:0] seg_exp_s1;
   reg [UST_JEV_COL_W-1:0] seg_col_s1;
   reg seg_slice_s1;
@@ -260,7 +259,6 @@ module ust_jdma_load (
   reg [POS_W-1:0] seg_diag_pos_s1;
 
   always @(posedge clk) begin
-    seg_beat_s1 <= buf_data;
     seg_exp_s1 <= walk_floor ? EXP_FLOOR : walk_rel[UST_BF_EXP_W-1:0];
     seg_col_s1 <= walk_row[UST_JEV_COL_W-1:0];
     seg_slice_s1 <= walk_col[SLICE_POS_W];
@@ -272,27 +270,33 @@ module ust_jdma_load (
     seg_diag_pos_s1 <= walk_pos + walk_diag_off[POS_W-1:0];
   end
 
-  // stage 2: block-floating to wide, conjugated, diagonal made real
+  // stages 1 and 2: block-floating to wide, conjugated, diagonal made real
   wire [UST_CWIDE_W*BEAT_ELEMS-1:0] conv_elem;
   wire [BEAT_ELEMS-1:0] conv_neg_diag;
   generate
     for (g = 0; g < BEAT_ELEMS; g = g + 1) begin : g_conv
+      wire re_sign;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire im_sign;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [UST_FP24_W-1:0] re24;
       wire [UST_FP24_W-1:0] im24;
       wire [UST_WIDE_W-1:0] re_wide;
       wire [UST_WIDE_W-1:0] im_wide;
-      wire [UST_BF_MANT_W-1:0] re_mant = seg_beat_s1[g*UST_BF_ELEM_W+:UST_BF_MANT_W];
-      wire [UST_BF_MANT_W-1:0] im_mant = seg_beat_s1[g*UST_BF_ELEM_W+UST_BF_MANT_W+:UST_BF_MANT_W];
       wire is_diag = seg_diag_s1 && (seg_diag_pos_s1 == g);
-      ust_bf_to_fp u_re (
-          .mant(re_mant),
-          .exp(seg_exp_s1),
-          .y(re24)
+      ust_jdma_from_bf u_re (
+          .clk (clk),
+          .mant(buf_data[g*UST_BF_ELEM_W+:UST_BF_MANT_W]),
+          .exp (seg_exp_s1),
+          .sign(re_sign),
+          .y   (re24)
       );
-      ust_bf_to_fp u_im (
-          .mant(im_mant),
-          .exp(seg_exp_s1),
-          .y(im24)
+      ust_jdma_from_bf u_im (
+          .clk (clk),
+          .mant(buf_data[g*UST_BF_ELEM_W+UST_BF_MANT_W+:UST_BF_MANT_W]),
+          .exp (seg_exp_s1),
+          .sign(im_sign),
+          .y   (im24)
       );
       ust_fp_widen u_re_wide (
           .a(re24),
@@ -308,7 +312,7 @@ module ust_jdma_load (
         (is_diag || im_zero) ? UST_WIDE_ZERO : {~im_wide[UST_WIDE_W-1], im_wide[UST_WIDE_W-2:0]},
         re_wide
       };
-      assign conv_neg_diag[g] = is_diag && re_mant[UST_BF_MANT_W-1];
+      assign conv_neg_diag[g] = is_diag && re_sign;
     end
   endgenerate
 
