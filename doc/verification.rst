@@ -313,7 +313,8 @@ coverage of a command, progress under a fair memory) are proved by induction. Th
 ``ust_dma`` is proved only to depths 21, 18 and 18 (reads, writes and both streams at once), and
 the slot ownership of ``ust_mac`` to depth 34. For the engine, the queue and completion FIFO, the
 job sequencer of ``ust_jctl``, the W burst lengths of ``ust_jdma`` (one WLAST a burst, no W beat
-beyond the beats of the addresses shown and none owed once W is closed) and the sweep sequencer
+beyond the beats of the addresses shown and none owed once W is closed), the load converter of
+``ust_jdma`` (the library's block-floating conversion, one cycle later) and the sweep sequencer
 ``ust_jseq`` (no read of a slice with a write in flight, no sweep pair issued without a rotation
 returned for it) are proved by induction, the sweep sequencer at a build of 8 columns.
 ``dv/formal/README.rst`` lists every property with its constraints, its planted faults and what
