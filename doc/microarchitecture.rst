@@ -1266,10 +1266,16 @@ The load takes the two header beats into 64 exponent registers and forms e_max o
 M - 1 in a three-stage tree of 4-input maxima, during which the first element beat waits in a
 one-beat buffer. A walker then cuts the buffered beat into segments, each ending at the end of the
 beat, of a row or of a slice, so a beat whose 8 elements lie in one row slice takes one cycle and a
-beat that crosses a row end takes one more cycle per row end. A segment passes three stages:
-selection of the row's exponent relative to e_max (clamped at -128, below which every part
-underflows), conversion of the 8 elements by ``ust_bf_to_fp`` and ``ust_fp_widen`` with the
-conjugate and the real diagonal, and placement into a slice register at the segment's offset.
+beat that crosses a row end takes one more cycle per row end. A segment passes three stages.
+The first selects the row's exponent relative to e_max (clamped at -128, below which every part
+underflows), while 16 converters ``ust_jdma_from_bf`` register the magnitude, the leading-zero
+count and the normalized fraction of each part of the buffered beat. In the second the converters
+add the row's exponent and flush underflows, which gives the result of the library's
+``ust_bf_to_fp``. The parts are then widened by ``ust_fp_widen``, and the imaginary part is
+conjugated, or cleared on the diagonal.
+The third places the segment into a slice register at the segment's offset. The conversion is
+split at the shift because the negation, the count and the exponent arithmetic of a part do not
+fit one clock cycle together at the slow corner.
 The slice is written to the column store when its last segment is placed, with zeros past
 element M - 1. The pad column of an odd M is written in the first cycles of the command, while
 the header is still being read. At M = 64 the load ends 525 cycles after its first AR handshake.
