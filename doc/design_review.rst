@@ -136,7 +136,8 @@ large build), unit tests by the unit's make target and test.
      - high
      - The pivot is computed without cancellation as ``1 + |c|^2 + ||z_1 - c z_2||^2``,
        c = z_2^H z_1 / W_22.
-     - ``test-user`` ``test_aligned_rows``; ``test_review.test_case15_equal_rows``
+     - ``test-user`` ``test_aligned_rows``; ``test_review.test_case15_equal_rows`` (every check
+       but mu); ``test_review.test_case15_mu``, an expected failure listed in the known issues
 
 Two later changes of the architecture were reviewed the same way, each from the requirements, the
 interface specification and the microarchitecture alone: the solver in reciprocal form, and the
@@ -425,6 +426,79 @@ specification and the microarchitecture.
        flag per probe, pipelined off the write and landing paths.
      - ``test-chol`` ``test_saturated_factor`` (every slot, alone and in interleaved rounds);
        mutant row 40
+
+Search over the whole range
+---------------------------
+
+Scaling every channel row by 2^s and the budget by 2^-2s leaves a job unchanged, but two sums of
+squares of the search then left the wide range. The first two rows below are those cases, and the
+change they led to holds the sums of squares and the search's scalars in the extended format, with
+a scale factor outside the wide range applied in two passes. The change was then reviewed from the
+requirements, the interface specification and the microarchitecture alone, by working extreme but
+legal jobs through it. Its cases are the rows R1 to R3, which the change does not close.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - M = 8, K = 2, I = 2, R = 3, channel rows raised by 2^40 and P lowered by 2^80. ||X_0||_F^2
+       (about 2^-160) flushes, mu_lo saturates and is clamped to mu_hi, and every probe runs at
+       mu_hi (mu 5.2e25 against 5.2e24, the rate of the emitted V 2% to 43% low), with status OK.
+     - high
+     - The solver's ||Y||_F^2, ||X||_F^2, ||D||_F^2 and tr(B) are summed in the extended format,
+       and the bounds, p and its comparisons are formed at that range. Only mu_lo, mu_hi and the
+       scale factor are rounded to wide.
+     - ``test_range.test_search_norm_below_range`` in both builds; ``test-pwr``
+       ``test_scaled_channel`` and ``test_budget_at_top``; ``test-chol`` ``test_norm_range``
+   * - S2
+     - A warm start whose V parts are near 2^66, or a matched-filter start of rows near 2^62. The
+       power of V saturates, rsqrt gives +0, the scale factor is zero and an all-zero precoder is
+       emitted with status OK.
+     - high
+     - The array's power sum is held in the extended format, and the scale factor sqrt(P / p) is
+       formed there. A factor outside the wide range is applied in two passes, by 2^e and then by
+       f 2^-e.
+     - ``test_range.test_start_power_above_range`` and ``test_range.test_two_pass_scale`` in both
+       builds; ``test-mac`` ``test_power_range``; ``test-pwr`` ``test_scale_extended``;
+       ``test-ctl`` ``test_split_scale``
+   * - R1
+     - M = 4, two single-stream users, rows near 2^32, sigma^2 = 2^-62, P = 2^-126, matched-filter
+       start, R = 6. B's diagonal is near 2^127, so X is near sqrt(P / B), about 2^-127, and its
+       parts flush in the wide solver storage. p is then read as ||Y||_F^2 alone, every round keeps
+       its top quarter, the final X is zero and V_2 = G^H X = 0 with mu > 0. With P = sigma^2 =
+       2^-124 only part of X flushes, and the WSR after the update is 5% low.
+     - high
+     - None in this revision. X is held in the wide format, like every stored row of the solver.
+       A fix would scale D by an exact power of two near 1 / sqrt(P) and remove it from V in the
+       scale pass, or at least make a flush of a nonzero part of Y or X mark the probe
+       infeasible. Listed in the known issues.
+     - none
+   * - R2
+     - M = 4, two single-stream users, rows near 2^-10, sigma^2 = 2^107, alpha_k = 2^127,
+       P = 1.5 2^127. At the root of p(mu) = P, ||Y||_F^2 is 2^128.2 with no element of A, Y or X
+       above 2^64, but a norm above the largest wide value makes a probe infeasible, so every
+       probe fails and the job ends with SEARCH_FAIL and V_1.
+     - medium
+     - Not changed. The outcome is flagged, and the rule keeps the fallback bounds of probe 0
+       where ||X_0||_F^2 is that large. Listed in the known issues.
+     - ``test_range.test_norm_above_range_search_fail`` (the same rule with the channel at 2^-40
+       and P = 2^80)
+   * - R3
+     - Predates the change. alpha_k = 2^-126 for both users of an ordinary job, or a warm start
+       whose parts are near 2^-70 with P = 1. Every real square of an element of G flushes, so
+       B_ll = 0, the layers are absent, mu = 0 and an all-zero V is emitted. The same job with
+       alpha_k = 1 reaches a WSR of 2.81.
+     - medium
+     - None in this revision. The diagonal of B is a wide value, and the absent-layer rule follows
+       it. A fix would normalise the weights by a common power of two and scale a warm start up
+       toward P as well as down. Listed in the known issues.
+     - none
 
 Accuracy reference
 ------------------
