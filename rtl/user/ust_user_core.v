@@ -41,6 +41,7 @@ module ust_user_core (
 
   localparam W = UST_WIDE_W;
   localparam CW = UST_CWIDE_W;
+  localparam FW = UST_WIDE_FRAC_W;
   localparam LAYER_W = $clog2(UST_L_MAX);
   localparam T_ADDR_W = LAYER_W + 2;
   localparam D_W = 2 * CW;
@@ -338,15 +339,15 @@ module ust_user_core (
   always @(*) begin
     case (ins_sa_source)
       SRC_GUARD: rf_read_a = {{W{1'b0}}, GUARD_FACTOR};
-      SRC_ONE: rf_read_a = {{W{1'b0}}, UST_WIDE_ONE};
-      SRC_ZERO: rf_read_a = {CW{1'b0}};
-      default: rf_read_a = fwd_read_a;
+      SRC_ONE:   rf_read_a = {{W{1'b0}}, UST_WIDE_ONE};
+      SRC_ZERO:  rf_read_a = {CW{1'b0}};
+      default:   rf_read_a = fwd_read_a;
     endcase
     case (ins_sb_source)
       SRC_GUARD: rf_read_b = {{W{1'b0}}, GUARD_FACTOR};
-      SRC_ONE: rf_read_b = {{W{1'b0}}, UST_WIDE_ONE};
-      SRC_ZERO: rf_read_b = {CW{1'b0}};
-      default: rf_read_b = fwd_read_b;
+      SRC_ONE:   rf_read_b = {{W{1'b0}}, UST_WIDE_ONE};
+      SRC_ZERO:  rf_read_b = {CW{1'b0}};
+      default:   rf_read_b = fwd_read_b;
     endcase
   end
 
@@ -356,14 +357,22 @@ module ust_user_core (
   // operand stage
   reg cmul_vld_s1;
   reg [PHYS_W-1:0] cmul_dst_s1;
-  reg [W-1:0] mul_rr_a_s1;
-  reg [W-1:0] mul_rr_b_s1;
-  reg [W-1:0] mul_ii_a_s1;
-  reg [W-1:0] mul_ii_b_s1;
-  reg [W-1:0] mul_ri_a_s1;
-  reg [W-1:0] mul_ri_b_s1;
-  reg [W-1:0] mul_ir_a_s1;
-  reg [W-1:0] mul_ir_b_s1;
+  (* keep *) reg [W-1:0] mul_rr_a_s1;
+  (* keep *) reg [W-1:0] mul_rr_b_s1;
+  (* keep *) reg [W-1:0] mul_ii_a_s1;
+  (* keep *) reg [W-1:0] mul_ii_b_s1;
+  (* keep *) reg [W-1:0] mul_ri_a_s1;
+  (* keep *) reg [W-1:0] mul_ri_b_s1;
+  (* keep *) reg [W-1:0] mul_ir_a_s1;
+  (* keep *) reg [W-1:0] mul_ir_b_s1;
+  (* keep *) reg [FW-1:0] mul_rr_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_rr_b_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ii_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ii_b_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ri_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ri_b_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ir_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ir_b_cross_s1;
   reg cadd_vld_s1;
   reg cadd_piv_s1;
   reg [PHYS_W-1:0] cadd_dst_s1;
@@ -436,32 +445,40 @@ module ust_user_core (
   wire [W-1:0] mul_ri;
   wire [W-1:0] mul_ir;
 
-  ust_fp_mul u_mul_rr (
+  ust_user_mul u_mul_rr (
       .clk(clk),
-      .a  (mul_rr_a_s1),
-      .b  (mul_rr_b_s1),
-      .y  (mul_rr)
+      .a(mul_rr_a_s1),
+      .a_cross(mul_rr_a_cross_s1),
+      .b(mul_rr_b_s1),
+      .b_cross(mul_rr_b_cross_s1),
+      .y(mul_rr)
   );
 
-  ust_fp_mul u_mul_ii (
+  ust_user_mul u_mul_ii (
       .clk(clk),
-      .a  (mul_ii_a_s1),
-      .b  (mul_ii_b_s1),
-      .y  (mul_ii)
+      .a(mul_ii_a_s1),
+      .a_cross(mul_ii_a_cross_s1),
+      .b(mul_ii_b_s1),
+      .b_cross(mul_ii_b_cross_s1),
+      .y(mul_ii)
   );
 
-  ust_fp_mul u_mul_ri (
+  ust_user_mul u_mul_ri (
       .clk(clk),
-      .a  (mul_ri_a_s1),
-      .b  (mul_ri_b_s1),
-      .y  (mul_ri)
+      .a(mul_ri_a_s1),
+      .a_cross(mul_ri_a_cross_s1),
+      .b(mul_ri_b_s1),
+      .b_cross(mul_ri_b_cross_s1),
+      .y(mul_ri)
   );
 
-  ust_fp_mul u_mul_ir (
+  ust_user_mul u_mul_ir (
       .clk(clk),
-      .a  (mul_ir_a_s1),
-      .b  (mul_ir_b_s1),
-      .y  (mul_ir)
+      .a(mul_ir_a_s1),
+      .a_cross(mul_ir_a_cross_s1),
+      .b(mul_ir_b_s1),
+      .b_cross(mul_ir_b_cross_s1),
+      .y(mul_ir)
   );
 
   ust_fp_add u_add_real (
@@ -594,11 +611,18 @@ module ust_user_core (
 
   // Every multiplier and unit has operand registers of its own, zeroed while the instruction
   // is for another unit, so that synthesis does not merge them into one register whose fan-out
-  // spans the first stages of all units.
+  // spans the first stages of all units. Each multiplier also takes a second copy of both
+  // fractions for its cross partial products, so that a register bit feeds one partial product
+  // rather than two. The copies hold equal values, and synthesis merges equal registers unless
+  // they carry keep.
   wire [W-1:0] read_a_real = rf_read_a[W-1:0];
   wire [W-1:0] read_a_imag = rf_read_a[CW-1:W];
   wire [W-1:0] read_b_real = rf_read_b[W-1:0];
   wire [W-1:0] read_b_imag = {rf_read_b[CW-1] ^ ins_conj, rf_read_b[CW-2:W]};
+  wire [W-1:0] read_ri_a = ins_cmul ? read_a_real : {W{1'b0}};
+  wire [W-1:0] read_ri_b = ins_cmul ? read_b_imag : {W{1'b0}};
+  wire [W-1:0] read_ir_a = ins_cmul ? read_a_imag : {W{1'b0}};
+  wire [W-1:0] read_ir_b = ins_cmul ? read_b_real : {W{1'b0}};
 
   // operands and tags
   always @(posedge clk) begin
@@ -606,10 +630,18 @@ module ust_user_core (
     mul_rr_b_s1 <= read_b_real;
     mul_ii_a_s1 <= read_a_imag;
     mul_ii_b_s1 <= read_b_imag;
-    mul_ri_a_s1 <= ins_cmul ? read_a_real : {W{1'b0}};
-    mul_ri_b_s1 <= ins_cmul ? read_b_imag : {W{1'b0}};
-    mul_ir_a_s1 <= ins_cmul ? read_a_imag : {W{1'b0}};
-    mul_ir_b_s1 <= ins_cmul ? read_b_real : {W{1'b0}};
+    mul_ri_a_s1 <= read_ri_a;
+    mul_ri_b_s1 <= read_ri_b;
+    mul_ir_a_s1 <= read_ir_a;
+    mul_ir_b_s1 <= read_ir_b;
+    mul_rr_a_cross_s1 <= read_a_real[FW-1:0];
+    mul_rr_b_cross_s1 <= read_b_real[FW-1:0];
+    mul_ii_a_cross_s1 <= read_a_imag[FW-1:0];
+    mul_ii_b_cross_s1 <= read_b_imag[FW-1:0];
+    mul_ri_a_cross_s1 <= read_ri_a[FW-1:0];
+    mul_ri_b_cross_s1 <= read_ri_b[FW-1:0];
+    mul_ir_a_cross_s1 <= read_ir_a[FW-1:0];
+    mul_ir_b_cross_s1 <= read_ir_b[FW-1:0];
     cmul_dst_s1 <= ins_pd;
     cadd_a_s1 <= ins_cadd ? rf_read_a : {CW{1'b0}};
     cadd_b_s1 <= ins_cadd ? rf_read_b_signed : {CW{1'b0}};

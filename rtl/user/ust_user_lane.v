@@ -21,6 +21,7 @@ module ust_user_lane #(
 
   localparam W = UST_WIDE_W;
   localparam CW = UST_CWIDE_W;
+  localparam FW = UST_WIDE_FRAC_W;
 
   input clk;
   input rst_n;
@@ -36,14 +37,22 @@ module ust_user_lane #(
 
   // product a conj(b)
   reg mul_vld_s1;
-  reg [W-1:0] mul_rr_a_s1;
-  reg [W-1:0] mul_rr_b_s1;
-  reg [W-1:0] mul_ii_a_s1;
-  reg [W-1:0] mul_ii_b_s1;
-  reg [W-1:0] mul_ri_a_s1;
-  reg [W-1:0] mul_ri_b_s1;
-  reg [W-1:0] mul_ir_a_s1;
-  reg [W-1:0] mul_ir_b_s1;
+  (* keep *) reg [W-1:0] mul_rr_a_s1;
+  (* keep *) reg [W-1:0] mul_rr_b_s1;
+  (* keep *) reg [W-1:0] mul_ii_a_s1;
+  (* keep *) reg [W-1:0] mul_ii_b_s1;
+  (* keep *) reg [W-1:0] mul_ri_a_s1;
+  (* keep *) reg [W-1:0] mul_ri_b_s1;
+  (* keep *) reg [W-1:0] mul_ir_a_s1;
+  (* keep *) reg [W-1:0] mul_ir_b_s1;
+  (* keep *) reg [FW-1:0] mul_rr_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_rr_b_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ii_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ii_b_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ri_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ri_b_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ir_a_cross_s1;
+  (* keep *) reg [FW-1:0] mul_ir_b_cross_s1;
   reg [TAG_W-1:0] mul_tag_s1;
   reg [UST_CMUL_LAT-1:0] mul_pipe;
   reg [TAG_W*UST_CMUL_LAT-1:0] mul_tag_pipe;
@@ -70,39 +79,54 @@ module ust_user_lane #(
   wire lane_sum_hit = lane_wb && (lane_wb_tag == lane_read_tag);
 
   // Every real multiplier has operand registers of its own, because a shared register fed the
-  // first stages of two multipliers and was the slowest start point of the unit. The copies for
-  // the cross products are zeroed between issues, so that synthesis does not merge them back.
+  // first stages of two multipliers and was the slowest start point of the unit. The operands of
+  // the cross products are zeroed between issues. Each multiplier also takes a second copy of
+  // both fractions for its cross partial products, so that a register bit feeds one partial
+  // product rather than two. The copies hold equal values, and synthesis merges equal registers
+  // unless they carry keep.
   wire [W-1:0] lane_a_real = lane_a[W-1:0];
   wire [W-1:0] lane_a_imag = lane_a[CW-1:W];
   wire [W-1:0] lane_b_real = lane_b[W-1:0];
   wire [W-1:0] lane_b_imag_conj = {~lane_b[CW-1], lane_b[CW-2:W]};
+  wire [W-1:0] lane_ri_a = lane_issue ? lane_a_real : {W{1'b0}};
+  wire [W-1:0] lane_ri_b = lane_issue ? lane_b_imag_conj : {W{1'b0}};
+  wire [W-1:0] lane_ir_a = lane_issue ? lane_a_imag : {W{1'b0}};
+  wire [W-1:0] lane_ir_b = lane_issue ? lane_b_real : {W{1'b0}};
 
-  ust_fp_mul u_mul_rr (
+  ust_user_mul u_mul_rr (
       .clk(clk),
-      .a  (mul_rr_a_s1),
-      .b  (mul_rr_b_s1),
-      .y  (mul_rr)
+      .a(mul_rr_a_s1),
+      .a_cross(mul_rr_a_cross_s1),
+      .b(mul_rr_b_s1),
+      .b_cross(mul_rr_b_cross_s1),
+      .y(mul_rr)
   );
 
-  ust_fp_mul u_mul_ii (
+  ust_user_mul u_mul_ii (
       .clk(clk),
-      .a  (mul_ii_a_s1),
-      .b  (mul_ii_b_s1),
-      .y  (mul_ii)
+      .a(mul_ii_a_s1),
+      .a_cross(mul_ii_a_cross_s1),
+      .b(mul_ii_b_s1),
+      .b_cross(mul_ii_b_cross_s1),
+      .y(mul_ii)
   );
 
-  ust_fp_mul u_mul_ri (
+  ust_user_mul u_mul_ri (
       .clk(clk),
-      .a  (mul_ri_a_s1),
-      .b  (mul_ri_b_s1),
-      .y  (mul_ri)
+      .a(mul_ri_a_s1),
+      .a_cross(mul_ri_a_cross_s1),
+      .b(mul_ri_b_s1),
+      .b_cross(mul_ri_b_cross_s1),
+      .y(mul_ri)
   );
 
-  ust_fp_mul u_mul_ir (
+  ust_user_mul u_mul_ir (
       .clk(clk),
-      .a  (mul_ir_a_s1),
-      .b  (mul_ir_b_s1),
-      .y  (mul_ir)
+      .a(mul_ir_a_s1),
+      .a_cross(mul_ir_a_cross_s1),
+      .b(mul_ir_b_s1),
+      .b_cross(mul_ir_b_cross_s1),
+      .y(mul_ir)
   );
 
   ust_fp_add u_add_real (
@@ -145,10 +169,18 @@ module ust_user_lane #(
     mul_rr_b_s1 <= lane_b_real;
     mul_ii_a_s1 <= lane_a_imag;
     mul_ii_b_s1 <= lane_b_imag_conj;
-    mul_ri_a_s1 <= lane_issue ? lane_a_real : {W{1'b0}};
-    mul_ri_b_s1 <= lane_issue ? lane_b_imag_conj : {W{1'b0}};
-    mul_ir_a_s1 <= lane_issue ? lane_a_imag : {W{1'b0}};
-    mul_ir_b_s1 <= lane_issue ? lane_b_real : {W{1'b0}};
+    mul_ri_a_s1 <= lane_ri_a;
+    mul_ri_b_s1 <= lane_ri_b;
+    mul_ir_a_s1 <= lane_ir_a;
+    mul_ir_b_s1 <= lane_ir_b;
+    mul_rr_a_cross_s1 <= lane_a_real[FW-1:0];
+    mul_rr_b_cross_s1 <= lane_b_real[FW-1:0];
+    mul_ii_a_cross_s1 <= lane_a_imag[FW-1:0];
+    mul_ii_b_cross_s1 <= lane_b_imag_conj[FW-1:0];
+    mul_ri_a_cross_s1 <= lane_ri_a[FW-1:0];
+    mul_ri_b_cross_s1 <= lane_ri_b[FW-1:0];
+    mul_ir_a_cross_s1 <= lane_ir_a[FW-1:0];
+    mul_ir_b_cross_s1 <= lane_ir_b[FW-1:0];
     mul_tag_s1 <= lane_tag;
     mul_tag_pipe <= {mul_tag_pipe[TAG_W*(UST_CMUL_LAT-1)-1:0], mul_tag_s1};
     sum_a_s1 <= lane_sum_hit ? lane_wb_data : lane_acc;
