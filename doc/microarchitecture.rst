@@ -306,9 +306,14 @@ unit it issues to, the source of each operand as a register or a constant, and w
 register is one of the shared ones in bank 0), so the register file read starts from registers.
 The read data go to operand registers of each unit, and the complex product runs on four real
 multipliers with operand registers of their own. The cross-product multipliers and the other units
-load zero into their operand registers while the instruction is for another unit. No two of these
-registers then always hold the same value, so synthesis keeps them apart and no register drives
-the first stages of several units.
+load zero into their operand registers while the instruction is for another unit, so no register
+drives the first stages of several units. Every multiplier of the cores and of the front-end lanes
+is ``ust_user_mul``, which gives the result of ``ust_fp_mul`` in the same UST_MUL_LAT cycles but
+takes a second copy of the fraction of each operand (``a_cross`` and ``b_cross``). The first
+registers form the outer partial products and the copies the cross products, so each register bit
+feeds one 12 x 12 product instead of two. The copies always hold the same values as the registers
+they copy, and synthesis merges equal registers, so every operand register of the multipliers
+carries the keep attribute.
 
 The HV row request on ``user_mem`` (``user_mem_req`` and ``user_mem_major``) is formed a cycle
 ahead from the next row count and leaves from registers, because ``ust_mem`` decodes the row
