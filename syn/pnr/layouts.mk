@@ -9,7 +9,7 @@ PNR_DENSITY ?= 0.65
 PNR_TOP_pwr := ust_pwr
 PNR_LIST_pwr := rtl/ust_large.f
 PNR_UTILIZATION_pwr := 50
-PNR_TEST_pwr := dv/unit/pwr test_pwr test_scale
+PNR_TEST_pwr := dv/unit/pwr test_pwr test_scale$$
 PNR_CONTROL_pwr := pwr_chol_start pwr_done pwr_scale_done pwr_scale_run pwr_scale_split
 
 PNR_TOP_ctl := ust_ctl
