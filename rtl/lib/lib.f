@@ -1,5 +1,6 @@
 ust_fp_add.v
 ust_fp_mul.v
+ust_fp_mul_split.v
 ust_cadd.v
 ust_cmul.v
 ust_fp_narrow.v

@@ -1,5 +1,4 @@
 ust_user_prog.v
-ust_user_mul.v
 ust_user_lane.v
 ust_user_core.v
 ust_user.v

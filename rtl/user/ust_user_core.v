@@ -445,7 +445,7 @@ module ust_user_core (
   wire [W-1:0] mul_ri;
   wire [W-1:0] mul_ir;
 
-  ust_user_mul u_mul_rr (
+  ust_fp_mul_split u_mul_rr (
       .clk(clk),
       .a(mul_rr_a_s1),
       .a_cross(mul_rr_a_cross_s1),
@@ -454,7 +454,7 @@ module ust_user_core (
       .y(mul_rr)
   );
 
-  ust_user_mul u_mul_ii (
+  ust_fp_mul_split u_mul_ii (
       .clk(clk),
       .a(mul_ii_a_s1),
       .a_cross(mul_ii_a_cross_s1),
@@ -463,7 +463,7 @@ module ust_user_core (
       .y(mul_ii)
   );
 
-  ust_user_mul u_mul_ri (
+  ust_fp_mul_split u_mul_ri (
       .clk(clk),
       .a(mul_ri_a_s1),
       .a_cross(mul_ri_a_cross_s1),
@@ -472,7 +472,7 @@ module ust_user_core (
       .y(mul_ri)
   );
 
-  ust_user_mul u_mul_ir (
+  ust_fp_mul_split u_mul_ir (
       .clk(clk),
       .a(mul_ir_a_s1),
       .a_cross(mul_ir_a_cross_s1),

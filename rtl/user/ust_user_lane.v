@@ -93,7 +93,7 @@ module ust_user_lane #(
   wire [W-1:0] lane_ir_a = lane_issue ? lane_a_imag : {W{1'b0}};
   wire [W-1:0] lane_ir_b = lane_issue ? lane_b_real : {W{1'b0}};
 
-  ust_user_mul u_mul_rr (
+  ust_fp_mul_split u_mul_rr (
       .clk(clk),
       .a(mul_rr_a_s1),
       .a_cross(mul_rr_a_cross_s1),
@@ -102,7 +102,7 @@ module ust_user_lane #(
       .y(mul_rr)
   );
 
-  ust_user_mul u_mul_ii (
+  ust_fp_mul_split u_mul_ii (
       .clk(clk),
       .a(mul_ii_a_s1),
       .a_cross(mul_ii_a_cross_s1),
@@ -111,7 +111,7 @@ module ust_user_lane #(
       .y(mul_ii)
   );
 
-  ust_user_mul u_mul_ri (
+  ust_fp_mul_split u_mul_ri (
       .clk(clk),
       .a(mul_ri_a_s1),
       .a_cross(mul_ri_a_cross_s1),
@@ -120,7 +120,7 @@ module ust_user_lane #(
       .y(mul_ri)
   );
 
-  ust_user_mul u_mul_ir (
+  ust_fp_mul_split u_mul_ir (
       .clk(clk),
       .a(mul_ir_a_s1),
       .a_cross(mul_ir_a_cross_s1),

@@ -1,4 +1,4 @@
-module ust_user_mul (
+module ust_fp_mul_split (
     clk,
     a,
     a_cross,
@@ -12,10 +12,10 @@ module ust_user_mul (
   `include "ust_fmt.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // The library multiplier with the fraction of each operand given twice. a and b form the
-  // outer partial products, the sign and the exponent, and a_cross and b_cross, copies of their
-  // fractions from registers of their own, form the cross products. A register bit then feeds
-  // one 12 x 12 product instead of two. The result equals that of ust_fp_mul in the same cycle.
+  // ust_fp_mul with the fraction of each operand given twice. a and b form the outer partial
+  // products, the sign and the exponent, and a_cross and b_cross, copies of their fractions from
+  // registers of their own, form the cross products. A register bit then feeds one 12 x 12
+  // product instead of two. With equal copies the result is that of ust_fp_mul, in the same cycle.
   localparam SIGN_BIT = UST_WIDE_W - 1;
   localparam EXP_LSB = UST_WIDE_FRAC_W;
   localparam MANT_W = UST_WIDE_FRAC_W + 1;
