@@ -271,6 +271,10 @@ stay separate registers in synthesis, because a single register that drives the 
 hundreds of picoseconds of buffering in the large build. The first-term flag is left free to
 synthesis, which built the adder behind it slower when its copies were held apart.
 
+The four real multipliers of a lane are ``ust_fp_mul_split``, each with operand registers of its
+own and a second register for the fraction of each operand, loaded in the same cycle and kept
+apart in synthesis, so that a register bit feeds one 12 x 12 partial product rather than two.
+
 The scalar ports ``mac_t_req``, ``mac_t_layer``, ``mac_t_col`` (to ``ust_user``) and ``mac_x_req``,
 ``mac_x_row``, ``mac_x_col`` (to ``ust_chol``) return ``user_t_data`` and ``chol_x_data`` UST_RD_LAT
 cycles after the request. Layer, row and column indices are UST_LAYER_W bits wide and
@@ -308,8 +312,8 @@ The read data go to operand registers of each unit, and the complex product runs
 multipliers with operand registers of their own. The cross-product multipliers and the other units
 load zero into their operand registers while the instruction is for another unit, so no register
 drives the first stages of several units. Every multiplier of the cores and of the front-end lanes
-is ``ust_user_mul``, which gives the result of ``ust_fp_mul`` in the same UST_MUL_LAT cycles but
-takes a second copy of the fraction of each operand (``a_cross`` and ``b_cross``). The first
+is ``ust_fp_mul_split``, which gives the result of ``ust_fp_mul`` in the same UST_MUL_LAT cycles
+but takes a second copy of the fraction of each operand (``a_cross`` and ``b_cross``). The first
 registers form the outer partial products and the copies the cross products, so each register bit
 feeds one 12 x 12 product instead of two. The copies always hold the same values as the registers
 they copy, and synthesis merges equal registers, so every operand register of the multipliers
@@ -1051,6 +1055,11 @@ number formats hold for every one of them.
      - ``clk``, ``a``, ``b``, ``y``
      - a b, 24 x 24 mantissa product. ``IN_EXP_W`` and ``OUT_EXP_W`` set the exponent width of
        the operands and of the result (8, or UST_XEXP_W for the extended format).
+     - UST_MUL_LAT
+   * - ``ust_fp_mul_split``
+     - ``clk``, ``a`` [31:0], ``a_cross`` [22:0], ``b`` [31:0], ``b_cross`` [22:0], ``y`` [31:0]
+     - a b as ``ust_fp_mul`` at 8-bit exponents, with the cross partial products taken from
+       ``a_cross`` and ``b_cross``, which must equal the fractions of ``a`` and ``b``
      - UST_MUL_LAT
    * - ``ust_cadd``
      - ``clk``, ``a`` [63:0], ``b`` [63:0], ``y`` [63:0]

@@ -13,7 +13,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL --top ust_mac_formal -I small -I include ust_fp_add.v ust_fp_mul.v ust_cadd.v ust_cmul.v ust_fp_narrow.v ust_fp_widen.v ust_mac_seq.v ust_mac_lane.v ust_mac_drain.v ust_mac_power.v ust_mac.v ust_mac_formal.sv
+read_slang -DFORMAL --top ust_mac_formal -I small -I include ust_fp_add.v ust_fp_mul.v ust_fp_mul_split.v ust_cadd.v ust_cmul.v ust_fp_narrow.v ust_fp_widen.v ust_mac_seq.v ust_mac_lane.v ust_mac_drain.v ust_mac_power.v ust_mac.v ust_mac_formal.sv
 prep -flatten -top ust_mac_formal
 splitnets -driver
 opt -full
@@ -26,6 +26,7 @@ include/ust_fmt.vh ../../rtl/include/ust_fmt.vh
 include/ust_ops.vh ../../rtl/include/ust_ops.vh
 ../../rtl/lib/ust_fp_add.v
 ../../rtl/lib/ust_fp_mul.v
+../../rtl/lib/ust_fp_mul_split.v
 ../../rtl/lib/ust_cadd.v
 ../../rtl/lib/ust_cmul.v
 ../../rtl/lib/ust_fp_narrow.v

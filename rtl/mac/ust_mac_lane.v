@@ -50,6 +50,17 @@ module ust_mac_lane (
   (* keep *) reg [UST_WIDE_W-1:0] mac_a_ir_s4;
   (* keep *) reg [UST_WIDE_W-1:0] mac_b_ir_s4;
 
+  // Each multiplier also takes a second copy of both fractions for its cross partial products,
+  // so that a register bit feeds one 12 x 12 product rather than two.
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_a_rr_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_b_rr_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_a_ii_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_b_ii_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_a_ri_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_b_ri_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_a_ir_cross_s4;
+  (* keep *) reg [UST_WIDE_FRAC_W-1:0] mac_b_ir_cross_s4;
+
   wire [UST_WIDE_W-1:0] mac_a_real = mac_a[UST_WIDE_W-1:0];
   wire [UST_WIDE_W-1:0] mac_a_imag = mac_a[UST_CWIDE_W-1:UST_WIDE_W];
   wire [UST_WIDE_W-1:0] mac_b_real = mac_b[UST_WIDE_W-1:0];
@@ -66,6 +77,14 @@ module ust_mac_lane (
     mac_b_ri_s4 <= mac_b_imag;
     mac_a_ir_s4 <= mac_a_imag;
     mac_b_ir_s4 <= mac_b_real;
+    mac_a_rr_cross_s4 <= mac_a_real[UST_WIDE_FRAC_W-1:0];
+    mac_b_rr_cross_s4 <= mac_b_real[UST_WIDE_FRAC_W-1:0];
+    mac_a_ii_cross_s4 <= mac_a_imag[UST_WIDE_FRAC_W-1:0];
+    mac_b_ii_cross_s4 <= mac_b_imag[UST_WIDE_FRAC_W-1:0];
+    mac_a_ri_cross_s4 <= mac_a_real[UST_WIDE_FRAC_W-1:0];
+    mac_b_ri_cross_s4 <= mac_b_imag[UST_WIDE_FRAC_W-1:0];
+    mac_a_ir_cross_s4 <= mac_a_imag[UST_WIDE_FRAC_W-1:0];
+    mac_b_ir_cross_s4 <= mac_b_real[UST_WIDE_FRAC_W-1:0];
   end
 
   // product, as in ust_cmul
@@ -75,32 +94,40 @@ module ust_mac_lane (
   wire [ UST_WIDE_W-1:0] mac_ir;
   wire [UST_CWIDE_W-1:0] mac_prod;
 
-  ust_fp_mul u_mul_rr (
+  ust_fp_mul_split u_mul_rr (
       .clk(clk),
-      .a  (mac_a_rr_s4),
-      .b  (mac_b_rr_s4),
-      .y  (mac_rr)
+      .a(mac_a_rr_s4),
+      .a_cross(mac_a_rr_cross_s4),
+      .b(mac_b_rr_s4),
+      .b_cross(mac_b_rr_cross_s4),
+      .y(mac_rr)
   );
 
-  ust_fp_mul u_mul_ii (
+  ust_fp_mul_split u_mul_ii (
       .clk(clk),
-      .a  (mac_a_ii_s4),
-      .b  (mac_b_ii_s4),
-      .y  (mac_ii)
+      .a(mac_a_ii_s4),
+      .a_cross(mac_a_ii_cross_s4),
+      .b(mac_b_ii_s4),
+      .b_cross(mac_b_ii_cross_s4),
+      .y(mac_ii)
   );
 
-  ust_fp_mul u_mul_ri (
+  ust_fp_mul_split u_mul_ri (
       .clk(clk),
-      .a  (mac_a_ri_s4),
-      .b  (mac_b_ri_s4),
-      .y  (mac_ri)
+      .a(mac_a_ri_s4),
+      .a_cross(mac_a_ri_cross_s4),
+      .b(mac_b_ri_s4),
+      .b_cross(mac_b_ri_cross_s4),
+      .y(mac_ri)
   );
 
-  ust_fp_mul u_mul_ir (
+  ust_fp_mul_split u_mul_ir (
       .clk(clk),
-      .a  (mac_a_ir_s4),
-      .b  (mac_b_ir_s4),
-      .y  (mac_ir)
+      .a(mac_a_ir_s4),
+      .a_cross(mac_a_ir_cross_s4),
+      .b(mac_b_ir_s4),
+      .b_cross(mac_b_ir_cross_s4),
+      .y(mac_ir)
   );
 
   ust_fp_add u_add_real (
