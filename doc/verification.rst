@@ -317,6 +317,8 @@ beyond the beats of the addresses shown and none owed once W is closed), the loa
 ``ust_jdma`` (the library's block-floating conversion, one cycle later) and the sweep sequencer
 ``ust_jseq`` (no read of a slice with a write in flight, no sweep pair issued without a rotation
 returned for it) are proved by induction, the sweep sequencer at a build of 8 columns.
+The library multiplier ``ust_fp_mul_split`` is proved by induction (depth 6) to give the result of
+``ust_fp_mul`` whenever its cross copies equal the fractions of its operands.
 ``dv/formal/README.rst`` lists every property with its constraints, its planted faults and what
 the proofs leave out.
 

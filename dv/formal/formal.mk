@@ -17,6 +17,7 @@ FORMAL_TASKS := \
   ust_jdma_wlen:beats:induction \
   ust_jdma_wlen:cover:cover \
   ust_jdma_from_bf:prove:induction \
+  ust_fp_mul_split:prove:induction \
   ust_jseq:prove:induction \
   ust_jseq:cover:cover \
   ust_ctl:prove:induction \
