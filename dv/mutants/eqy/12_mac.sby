@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top mac_drain_busy -I large -I include ust_fp_add.v ust_fp_mul.v ust_cadd.v ust_cmul.v ust_fp_narrow.v ust_fp_widen.v ust_mac_seq.v ust_mac_lane.v ust_mac_drain.v ust_mac_power.v ust_mac.v mac_drain_busy.sv
+read_slang -DFORMAL --top mac_drain_busy -I large -I include ust_fp_add.v ust_fp_mul.v ust_fp_mul_split.v ust_cadd.v ust_cmul.v ust_fp_narrow.v ust_fp_widen.v ust_mac_seq.v ust_mac_lane.v ust_mac_drain.v ust_mac_power.v ust_mac.v mac_drain_busy.sv
 prep -flatten -top mac_drain_busy
 splitnets -driver
 opt -full
@@ -19,6 +19,7 @@ include/ust_fmt.vh gold/rtl/include/ust_fmt.vh
 include/ust_ops.vh gold/rtl/include/ust_ops.vh
 gold/rtl/lib/ust_fp_add.v
 gold/rtl/lib/ust_fp_mul.v
+gold/rtl/lib/ust_fp_mul_split.v
 gold/rtl/lib/ust_cadd.v
 gold/rtl/lib/ust_cmul.v
 gold/rtl/lib/ust_fp_narrow.v
