@@ -27,7 +27,7 @@ SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(patsubst %.v,%.lib,$(shell ca
 SYNTH_UNITS_ust_top := ust_ctl ust_dma ust_mem ust_mac ust_user ust_chol ust_pwr
 SYNTH_UNITS_ust_jev := ust_jctl ust_jdma ust_jmem ust_jseq ust_jrot ust_jang ust_jout
 SYNTH_UNITS := $(SYNTH_UNITS_$(SYNTH_TOP))
-SYNTH_BLOCKS := ust_fp_add ust_fp_mul ust_cadd ust_cmul ust_fp_narrow ust_fp_widen ust_bf_to_fp \
+SYNTH_BLOCKS := ust_fp_add ust_fp_mul ust_fp_mul_split ust_cadd ust_cmul ust_fp_narrow ust_fp_widen ust_bf_to_fp \
   ust_fp_to_bf ust_fp_rsqrt ust_fp_log2 ust_fp_rsqrt_table ust_fp_log2_table
 
 SYNTH_REPORTS = $(SYNTH_TOP).v results.txt cells.txt estimate.txt worst_path.txt design_rules.txt \
