@@ -226,6 +226,8 @@ def bounds_reference(p_bits, chol, probe0, p0_bits):
             mu_lo = 2.0 ** -14 * wf(probe0["min_diag"])
         else:
             mu_lo = 2.0 ** -24 * trace
+    # both leave the search rounded to wide, so a bound below its range is zero
+    mu_lo, mu_hi = wf(w(mu_lo)), wf(w(mu_hi))
     return min(mu_lo, mu_hi), mu_hi
 
 
@@ -634,6 +636,33 @@ async def test_clamp_lower_bound(dut):
     out = await run_search(dut, chol, p_bits, 4, random.Random(5))
     lo_bits, hi_bits = out["bracket"]
     assert lo_bits == hi_bits, f"bracket not clamped: {lo_bits:#x} {hi_bits:#x}"
+
+
+class InflatedChol(CholEmulator):
+    """Probe 0 reports ||X_0||^2 = 2^127, so that the tangent bound lies below the wide range."""
+
+    def solve(self, mu_bits):
+        res = super().solve(mu_bits)
+        if mu_bits == 0 and not res["pivot_fail"]:
+            res = dict(res, xnorm=xw(2.0 ** 127))
+            self.cache[mu_bits] = res
+        return res
+
+
+@cocotb.test()
+async def test_lower_bound_flushes(dut):
+    """A tangent bound below 2^-126 is zero in wide, and the rounds quarter [0, mu_hi]."""
+    await setup(dut)
+    rng = np.random.default_rng(24)
+    chol = InflatedChol(*random_problem(rng, 6, 16))
+    p_bits = w(p_at_zero(chol) * 0.3)
+    probe0 = evaluate(p_bits, chol, 0)
+    assert probe0["feasible"] and not probe0["ok"]
+    tangent = (xf(probe0["p"]) - wf(p_bits)) / (2.0 * xf(probe0["xnorm"]))
+    assert 0.0 < tangent < 2.0 ** -126, "the case does not flush the tangent bound"
+    out = await run_search(dut, chol, p_bits, 3, random.Random(24))
+    lo_bits, hi_bits = out["bracket"]
+    assert lo_bits == 0 and hi_bits > 0, f"bracket {lo_bits:#x} {hi_bits:#x}"
 
 
 @cocotb.test()
