@@ -748,6 +748,10 @@ Algorithm
    * - lower bound clamped to the upper bound
      - ``test_pwr.test_clamp_lower_bound``
      - ``search_lo_clamped``
+   * - tangent lower bound below the wide range, which leaves the search as zero, so the rounds
+       quarter [0, mu_hi]
+     - ``test_pwr.test_lower_bound_flushes``
+     - not measured
    * - norm above the largest finite wide value at mu = 0, lower bound 2^-24 tr(B), with and
        without ``chol_infeasible``
      - ``test_pwr.test_saturated_norm``, ``test_chol.test_saturation``
