@@ -428,7 +428,8 @@ Status word
      - reject reason, zero otherwise
    * - 16
      - NUMERIC
-     - a non-positive pivot of some R'_k was replaced by sigma_k^2
+     - a non-positive pivot of some R'_k was replaced by sigma_k^2, or a pivot of some scaled
+       R'_k saturated (Number formats)
    * - 17
      - NONMONOTONE
      - the sum-rate guard stopped the job and the earlier V was emitted
@@ -618,6 +619,27 @@ A scale factor f outside the wide range (below 2^-126, or 2^128 and above) is ap
 passes over V, first by 2^e and then by f 2^-e, where e is half the unbiased binary exponent of f
 rounded toward zero. Both factors are wide values. The first pass is exact except that parts
 below 2^-126 flush to zero, and only the second rounds.
+
+Two quantities are held scaled by a power of two, so that the values the block forms stay near
+one wherever the job's channel, noise and budget lie in their ranges. Because every such factor
+is a power of two, the results are those of the unscaled formulas, bit for bit, except where an
+unscaled value would have left the wide range.
+
+- User k's rows of HV are multiplied by 2^-s_k and sigma_k^2 by 2^-2s_k as they enter step 2,
+  with s_k = floor(e_k / 2) for e_k the unbiased exponent of sigma_k^2, and T_k is multiplied by
+  2^-s_k as step 4 reads it. The scaled noise power lies in [1, 4). Z_k, W_k, C_k, D_k and the
+  rate are unchanged, and the factored matrix is R'_k 2^-2s_k. Every value of step 2 is then that
+  of a job whose noise power lies in [1, 4), and stays in range while the power that user k
+  receives of every layer is below 2^60 times its noise power. A pivot of the scaled R'_k that
+  saturates sets NUMERIC (Status word).
+- The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
+  P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search
+  compares them with P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search
+  are unchanged, and the saturation rule of the search applies to the scaled norms and p. X then
+  lies near the reciprocal of G's scale, inside the wide range for every B that is. V = G^H X
+  leaves the array multiplied by 2^c, and the scale check of step 7 removes the factor: with p
+  the power of that V, the factor is sqrt(P / p) when mu > 0 and the smaller of 2^-c and
+  sqrt(P / p) when mu = 0, and the pass runs whenever the factor is not one.
 
 Algorithm
 ---------
