@@ -22,8 +22,9 @@ if {$latency_min == 0 && $latency_max == 0} {
 }
 
 # Clock uncertainty until the clock tree is built, on the port clock too: 25 ps of jitter and
-# 50 ps for the skew that the tree will add, and the skew alone for hold. after_cts.tcl lowers
-# both once the tree's own skew is timed.
+# 50 ps for the skew that the tree will add, and the skew alone for hold. clock_tree.tcl, run
+# just before the tree is built, lowers both for the tree's stage and every later one, whose
+# timing carries the tree's own skew.
 set_clock_uncertainty -setup 75 [all_clocks]
 set_clock_uncertainty -hold 50 [all_clocks]
 
