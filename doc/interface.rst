@@ -574,8 +574,9 @@ The arithmetic rules are these:
 - An exact zero sum is +0.
 - A complex product is (ar br - ai bi) + j (ar bi + ai br), each real product rounded and then
   each sum rounded. A complex sum rounds each part.
-- The reciprocal square root is within 2 ulp of 1/sqrt(x) for every positive finite x. For x of
-  zero or below it gives positive saturation, for a saturated x it gives +0.
+- The reciprocal square root is within 2 ulp of 1/sqrt(x) for every positive finite x, and
+  gives exactly 2^-k times its result for x when x is multiplied by 4^k and the result stays in
+  range. For x of zero or below it gives positive saturation, for a saturated x it gives +0.
 - The solver's reciprocal q = 1/d is evaluated beside the reciprocal square root of the same d,
   not as its square. It is within 1 ulp of 1/d for every positive finite d and is held in the
   extended format below, so it never flushes. For d of zero or below it gives positive
@@ -622,8 +623,8 @@ below 2^-126 flush to zero, and only the second rounds.
 
 Two quantities are held scaled by a power of two, so that the values the block forms stay near
 one wherever the job's channel, noise and budget lie in their ranges. Because every such factor
-is a power of two, the results are those of the unscaled formulas, bit for bit, except where an
-unscaled value would have left the wide range.
+is a power of two, the results are those of the unscaled formulas, bit for bit, except where a
+value, scaled or not, leaves the wide range.
 
 - User k's rows of HV are multiplied by 2^-s_k and sigma_k^2 by 2^-2s_k as they enter step 2,
   with s_k = floor(e_k / 2) for e_k the unbiased exponent of sigma_k^2, and T_k is multiplied by
@@ -631,15 +632,16 @@ unscaled value would have left the wide range.
   rate are unchanged, and the factored matrix is R'_k 2^-2s_k. Every value of step 2 is then that
   of a job whose noise power lies in [1, 4), and stays in range while the power that user k
   receives of every layer is below 2^60 times its noise power. A pivot of the scaled R'_k that
-  saturates sets NUMERIC (Status word).
+  saturates sets NUMERIC (Status word). Its reciprocal square root is +0, as for any saturated
+  value.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
-  P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search
-  compares them with P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search
-  are unchanged, and the saturation rule of the search applies to the scaled norms and p. X then
-  lies near the reciprocal of G's scale, inside the wide range for every B that is. V = G^H X
-  leaves the array multiplied by 2^c, and the scale check of step 7 removes the factor: with p
-  the power of that V, the factor is sqrt(P / p) when mu > 0 and the smaller of 2^-c and
-  sqrt(P / p) when mu = 0, and the pass runs whenever the factor is not one.
+  P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
+  P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
+  and the saturation rule of the search applies to the scaled norms and p. X then
+  lies near sqrt(p / P) times the reciprocal of G's scale. V = G^H X leaves the array multiplied
+  by 2^c, and the scale check of step 7 removes the factor. With p the power of that V, the
+  factor is sqrt(P / p) when mu > 0. When mu = 0 it is 2^-c if p <= P 2^2c and sqrt(P / p)
+  otherwise, and the pass runs whenever c is not zero or p > P 2^2c.
 
 Algorithm
 ---------
