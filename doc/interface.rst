@@ -631,7 +631,8 @@ value, scaled or not, leaves the wide range.
   2^-s_k as step 4 reads it. The scaled noise power lies in [1, 4). Z_k, W_k, C_k, D_k and the
   rate are unchanged, and the factored matrix is R'_k 2^-2s_k. Every value of step 2 is then that
   of a job whose noise power lies in [1, 4), and stays in range while the power that user k
-  receives of every layer is below 2^60 times its noise power. A pivot of the scaled R'_k that
+  receives of every layer is below 2^60 times its noise power and no pivot is replaced. Beyond
+  that, values saturate by the rules above. A pivot of the scaled R'_k that
   saturates sets NUMERIC (Status word). Its reciprocal square root is +0, as for any saturated
   value.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
