@@ -395,17 +395,31 @@ reads. ``ctl_pwr_start`` runs the search and ``pwr_done`` returns ``pwr_mu``,
 ``pwr_mu0_infeasible`` and ``pwr_search_fail``. The bound tr(B) (sqrt(p(0)/P) - 1) lowers
 mu_hi only when it is positive.
 
+The solver's norms arrive multiplied by 2^2c, with c = -floor(e_P / 2) for e_P the unbiased
+exponent of P, because ``ust_user`` hands D to the solver multiplied by 2^c. The search therefore
+works against P' = P 2^2c, which keeps the fraction of P and takes the exponent 0 or 1 (the parity
+of e_P), so it lies in [1, 4). P' is registered at ``ctl_pwr_start`` and stands for P in every
+operation and comparison of the search. Each quantity of the search is then the unscaled one times
+a power of two, and mu, the bounds and every decision are those of the unscaled search, bit for
+bit. The saturation rule applies to the norms and p as they arrive. 2^-c is registered at the same
+time and lies between 2^-63 and 2^63.
+
 ``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes the power p from ``mac_pv`` (34 bits,
-extended format) and pulses ``pwr_scale_done`` with the results below. A pass runs when p is
-positive and either the force input is set or p > P. The factor f = sqrt(P / p) is formed as
-(P rsqrt(P)) rsqrt(p) at the extended range.
+extended format) and pulses ``pwr_scale_done`` with the results below. For a start check a pass
+runs when p is positive and either the force input is set or p > P. The check that follows a
+search is recognized by a flag, set when ``pwr_done`` comes without ``pwr_search_fail`` and cleared
+when the next check ends or at reset. Its V was formed from X and carries 2^c. With the force
+input set (mu > 0) the factor is f with the true P. Without it (mu = 0) the factor is 2^-c when
+p <= P', which takes no arithmetic, and f otherwise, which then lies below 2^-c up to its rounding.
+The pass runs when p is positive and the factor is not exactly one. The factor f = sqrt(P / p) is
+formed as (P rsqrt(P)) rsqrt(p) at the extended range.
 
 .. list-table::
    :header-rows: 1
 
    * - output
      - no pass
-     - f in the wide range
+     - factor in the wide range
      - f below 2^-126, or 2^128 and above
    * - ``pwr_scale_run``
      - 0
@@ -413,7 +427,7 @@ positive and either the force input is set or p > P. The factor f = sqrt(P / p) 
      - 1
    * - ``pwr_scale``
      - 1.0
-     - f
+     - f, or 2^-c
      - 2^e, e = half the unbiased exponent of f rounded toward zero
    * - ``pwr_scale_second``
      - 1.0
@@ -447,12 +461,12 @@ one unit, and the units keep several in flight.
    * - operands known
      - operations
    * - ``ctl_pwr_start``
-     - 2^16 P, rsqrt(P), then 1/P
+     - 2^16 P', rsqrt(P'), then 1/P'
    * - ``chol_done`` of probe 0
-     - ||D||_F^2 / P and its quarter, 1/||X_0||_F^2, 2^-13 max B_ii, the fallback lower bound
+     - ||D||_F^2 / P' and its quarter, 1/||X_0||_F^2, 2^-13 max B_ii, the fallback lower bound
    * - p(0), when probe 0 is feasible and over budget
-     - p(0)/P, its square root, tr(B) (sqrt(p(0)/P) - 1), (p(0) - P) / (2 ||X_0||_F^2)
-   * - ``ctl_pwr_scale_start`` with a pass
+     - p(0)/P', its square root, tr(B) (sqrt(p(0)/P') - 1), (p(0) - P') / (2 ||X_0||_F^2)
+   * - ``ctl_pwr_scale_start`` with a root to take
      - rsqrt(p) and rsqrt(P) together, then P rsqrt(P), then the product f, whose split adds no
        cycle
 

@@ -51,6 +51,9 @@ module ust_pwr (
   localparam [XE_W-1:0] XE_WIDE_MIN = UST_XEXP_BIAS - UST_EXP_BIAS + 1;
   localparam [XE_W-1:0] XE_WIDE_MAX = UST_XEXP_BIAS + UST_EXP_BIAS;
   localparam [XE_W-1:0] XE_SAT = {XE_W{1'b1}};
+  localparam [XE_W-1:0] XE_ONE = UST_XEXP_BIAS;
+  localparam [XE_W-1:0] XE_TWO = UST_XEXP_BIAS + 1;
+  localparam [XW-1:0] C_ONE = {1'b0, XE_ONE, {FRAC_W{1'b0}}};
   localparam [XW-1:0] C_QUARTER = {1'b0, 10'd509, {FRAC_W{1'b0}}};
   localparam [XW-1:0] C_HALF = {1'b0, 10'd510, {FRAC_W{1'b0}}};
   localparam [XW-1:0] C_NEG_ONE = {1'b1, 10'd511, {FRAC_W{1'b0}}};
@@ -261,10 +264,21 @@ module ust_pwr (
 
   localparam [SLOT_W-1:0] SPARE_SLOT = {SLOT_W{1'b1}};
 
+  // The search compares with P 2^2c, c = -floor(e_P / 2), which keeps P's fraction and the
+  // parity of its exponent. A V formed from the search's X carries 2^c, removed with 2^-c.
+  wire signed [UST_EXP_W:0] job_p_unbiased = $signed({1'b0, ctl_job_p[W-2:FRAC_W]}) - UST_EXP_BIAS;
+  wire signed [UST_EXP_W:0] job_p_half = job_p_unbiased >>> 1;
+  wire [XW-1:0] job_p_search = {1'b0, job_p_unbiased[0] ? XE_TWO : XE_ONE, ctl_job_p[FRAC_W-1:0]};
+  // 2^-c lies between 2^-63 and 2^63, so the top bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [UST_EXP_W:0] job_unscale_exp = job_p_half + UST_EXP_BIAS;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [3:0] pwr_state;
   reg [3:0] pwr_round;
   reg pwr_scale_go;
   reg pwr_mu_zero;
+  reg pwr_v_scaled;
 
   // scalars, at the extended range
   reg [XW-1:0] pwr_job_p;
@@ -275,6 +289,7 @@ module ust_pwr (
   reg [XW-1:0] pwr_min_diag;
   reg [XW-1:0] pwr_dnorm;
   reg [XW-1:0] pwr_pv;
+  reg [W-1:0] pwr_unscale;
   reg pwr_feas0;
   reg pwr_pivot0;
 
@@ -607,6 +622,12 @@ module ust_pwr (
     scale_factor[XW-1], scale_second_exp[UST_EXP_W-1:0], scale_factor[FRAC_W-1:0]
   };
 
+  // After a search, p <= P 2^2c gives the factor 2^-c with no arithmetic. Only p above it takes
+  // the root, which then lies below 2^-c up to its rounding.
+  wire scale_by_unscale = pwr_v_scaled && ext_pos(mac_pv);
+  wire [XW-1:0] scale_budget = pwr_v_scaled ? job_p_search : widen(ctl_job_p);
+  wire unscale_one = (pwr_unscale == UST_WIDE_ONE);
+
   integer stage;
   integer q;
 
@@ -616,6 +637,7 @@ module ust_pwr (
       pwr_round <= 4'd0;
       pwr_scale_go <= 1'b0;
       pwr_mu_zero <= 1'b0;
+      pwr_v_scaled <= 1'b0;
       pwr_issued <= 2'd0;
       pwr_hi_initial <= 1'b0;
       pwr_inc_valid <= 1'b0;
@@ -713,12 +735,12 @@ module ust_pwr (
             op_issued <= {OPS{1'b0}};
             op_done <= {OPS{1'b0}};
             pwr_scale_split <= 1'b0;
-            if (ext_pos(mac_pv) && (ctl_pwr_scale_force || ext_lt(widen(ctl_job_p), mac_pv))) begin
+            if (ext_pos(mac_pv) && (ctl_pwr_scale_force || ext_lt(scale_budget, mac_pv))) begin
               pwr_scale_go <= 1'b1;
               pwr_state <= ST_SCALE;
               op_scale <= 1'b1;
             end else begin
-              pwr_scale_go <= 1'b0;
+              pwr_scale_go <= scale_by_unscale && !unscale_one;
               pwr_state <= ST_SCALE_DONE;
             end
           end
@@ -731,8 +753,10 @@ module ust_pwr (
             op_scale <= 1'b0;
             pwr_state <= ST_IDLE;
             pwr_scale_done <= 1'b1;
-            pwr_scale_run <= 1'b1;
+            // only a check after a search leaves out a factor of one
+            pwr_scale_run <= !(pwr_v_scaled && scale_factor == C_ONE);
             pwr_scale_split <= scale_split;
+            pwr_v_scaled <= 1'b0;
           end
         end
         ST_PROBE0: begin
@@ -809,13 +833,15 @@ module ust_pwr (
             op_search <= 1'b0;
             op_probe0 <= 1'b0;
             pwr_state <= ST_IDLE;
-            pwr_done  <= 1'b1;
+            pwr_done <= 1'b1;
+            pwr_v_scaled <= !pwr_search_fail;
           end
         end
         ST_SCALE_DONE: begin
           pwr_state <= ST_IDLE;
           pwr_scale_done <= 1'b1;
           pwr_scale_run <= pwr_scale_go;
+          pwr_v_scaled <= 1'b0;
         end
         default: pwr_state <= ST_IDLE;
       endcase
@@ -859,12 +885,16 @@ module ust_pwr (
     if (ev_finish && pwr_state == ST_PROBE0_WAIT) begin
       pwr_p0 <= ev_p;
     end
+    // the search sees the budget at its own scale, the scale check the true P
     if (pwr_state == ST_IDLE && (ctl_pwr_start || ctl_pwr_scale_start)) begin
-      pwr_job_p <= widen(ctl_job_p);
+      pwr_job_p <= ctl_pwr_start ? job_p_search : widen(ctl_job_p);
+    end
+    if (pwr_state == ST_IDLE && ctl_pwr_start) begin
+      pwr_unscale <= {1'b0, job_unscale_exp[UST_EXP_W-1:0], {FRAC_W{1'b0}}};
     end
     if (pwr_state == ST_IDLE && ctl_pwr_scale_start) begin
       pwr_pv <= mac_pv;
-      pwr_scale <= UST_WIDE_ONE;
+      pwr_scale <= scale_by_unscale ? pwr_unscale : UST_WIDE_ONE;
       pwr_scale_second <= UST_WIDE_ONE;
     end
     if (pwr_state == ST_SCALE && op_done[OP_SCS]) begin
