@@ -757,8 +757,18 @@ Algorithm
      - ``test_pwr.test_saturated_norm``, ``test_chol.test_saturation``
      - not measured
    * - sums of squares and bounds beyond the wide range: ||X_0||_F^2 near 2^-160 and 2^-232 with
-       the tangent lower bound, and P = 2^127, where 1/P lies below the wide range
+       the tangent lower bound, and P = 2^127, searched as P' = 2 on norms scaled by 2^-126
      - ``test_pwr.test_scaled_channel``, ``test_pwr.test_budget_at_top``
+     - not measured
+   * - search against P' = P 2^2c on norms scaled by 2^2c (P = 2^-120, 2.75 2^-120 and
+       1.5 2^100), bit for bit the search of the same problem at P' with unscaled norms
+     - ``test_pwr.test_budget_scaled``
+     - not measured
+   * - the check after a search: 2^-c exactly for mu = 0 and p <= P', sqrt(P / p) above it and
+       when mu > 0, no pass for a factor of one, and no 2^-c at a start check or after
+       SEARCH_FAIL or a reset
+     - ``test_pwr.test_scale_after_inactive_search``, ``test_pwr.test_scale_after_active_search``,
+       ``test_pwr.test_scale_start_checks``
      - not measured
    * - scale factor from a power of V beyond the wide range, and factors below 2^-126 or at and
        above 2^128 applied in two passes

@@ -111,12 +111,26 @@ def x_over(bits):
     return x_exp(bits) > X_WIDE_TOP
 
 
-class CholEmulator:
-    """Float64 stand-in for ust_chol: A = B + mu I, relative pivot rule, norms of Y and X."""
+def budget_shift(p_bits):
+    """c = -floor(e_P / 2) for the unbiased exponent e_P of P."""
+    return -((((p_bits >> 23) & 0xFF) - 127) >> 1)
 
-    def __init__(self, b_mat, d_mat, flag_norms=True):
+
+def search_budget(p_bits):
+    """P 2^2c, the budget at the scale of the solver's norms."""
+    return w(wf(p_bits) * 2.0 ** (2 * budget_shift(p_bits)))
+
+
+class CholEmulator:
+    """Float64 stand-in for ust_chol: A = B + mu I, relative pivot rule, norms of Y and X.
+
+    D is multiplied by 2^shift on its way in, as the user unit hands it to the solver."""
+
+    def __init__(self, b_mat, d_mat, flag_norms=True, shift=0):
         self.b = np.array(b_mat, dtype=complex)
-        self.d = np.array(d_mat, dtype=complex)
+        self.d_true = np.array(d_mat, dtype=complex)
+        self.shift = shift
+        self.d = self.d_true * 2.0 ** shift
         self.size = self.b.shape[0]
         # the solver flags a norm above the wide range itself unless told not to
         self.flag_norms = flag_norms
@@ -125,6 +139,10 @@ class CholEmulator:
         self.max_diag = w(diag.max())
         self.dnorm = xw(np.sum(np.abs(self.d) ** 2))
         self.cache = {}
+
+    def at_budget(self, p_bits):
+        """The solver of the same problem as a job with budget P feeds it."""
+        return type(self)(self.b, self.d_true, self.flag_norms, budget_shift(p_bits))
 
     def solve(self, mu_bits):
         if mu_bits in self.cache:
@@ -287,9 +305,14 @@ def start_clock(dut):
 
 
 async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 120)):
-    """One search against the model; returns the checked outcome."""
+    """One search against the model; returns the checked outcome.
+
+    chol is the unscaled problem. The solver's results and the reference are at 2^2c, with the
+    budget P 2^2c."""
     dut.ctl_job_p.value = p_bits
     dut.ctl_job_rounds.value = rounds
+    chol = chol.at_budget(p_bits)
+    p_bits = search_budget(p_bits)
     dut.chol_trace.value = chol.trace
     dut.chol_max_diag.value = chol.max_diag
     dut.chol_dnorm.value = chol.dnorm
@@ -316,7 +339,8 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
     assert not port.errors, port.errors
     mu = int(dut.pwr_mu.value)
     out = dict(mu=mu, slot=int(dut.pwr_x_slot.value), mu0_inf=int(dut.pwr_mu0_infeasible.value),
-               fail=int(dut.pwr_search_fail.value), started=port.started, bracket=bracket)
+               fail=int(dut.pwr_search_fail.value), started=port.started, bracket=bracket,
+               solver=chol, p_search=p_bits)
 
     # probe 0
     assert port.started[0][1] == 0, "probe 0 not at mu = 0"
@@ -373,6 +397,11 @@ def random_problem(rng, size, cols, spread_db=0.0, dup=None):
     d = np.tril(rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size))) * 0.3
     d[np.diag_indices(size)] = np.abs(d.diagonal()) + 1.0
     return b, d
+
+
+def at_scale(chol, p_bits):
+    """The solver and budget that ust_pwr sees for a problem and its budget P."""
+    return chol.at_budget(p_bits), search_budget(p_bits)
 
 
 def p_at_zero(chol):
@@ -440,21 +469,23 @@ async def test_identical_channels(dut):
 
 @cocotb.test()
 async def test_saturated_norm(dut):
-    """||X_0||^2 above the wide range at mu = 0: lower bound 2^-24 tr(B).
+    """||X_0||^2 above the wide range at mu = 0, as the solver scales it: lower bound 2^-24 tr(B).
 
+    The scaled norm lies near p(0) over the smallest eigenvalue of B, which is put below 2^-128.
     The second run has the solver leave the norm unflagged, so that ust_pwr's own test decides."""
     await setup(dut)
     rng = np.random.default_rng(15)
     b, d = random_problem(rng, 4, 4)
     evals, vecs = np.linalg.eigh(b)
     evals[0] = evals[-1] * 2e-4
-    b = (vecs * evals) @ vecs.conj().T * 1e-21
+    b = (vecs * evals) @ vecs.conj().T * 2.0 ** -121
     for flag_norms in (True, False):
-        chol = CholEmulator(b, d, flag_norms=flag_norms)
-        res = chol.solve(0)
+        chol = CholEmulator(b, d * 2.0 ** -40, flag_norms=flag_norms)
+        p_bits = w(p_at_zero(chol))
+        res = chol.at_budget(p_bits).solve(0)
         assert x_over(res["xnorm"]) and x_exp(res["xnorm"]) != X_SAT_EXP, res
         assert not res["pivot_fail"] and res["infeasible"] == flag_norms, res
-        out = await run_search(dut, chol, w(xf(res["ynorm"])), 6, random.Random(8))
+        out = await run_search(dut, chol, p_bits, 6, random.Random(8))
         assert out["mu0_inf"] == 1
 
 
@@ -587,12 +618,13 @@ async def test_reset_in_search(dut):
     rng = np.random.default_rng(18)
     chol = CholEmulator(*random_problem(rng, 8, 16))
     p_bits = w(p_at_zero(chol) * 0.4)
+    solver, _ = at_scale(chol, p_bits)
     dut.ctl_job_p.value = p_bits
     dut.ctl_job_rounds.value = 6
-    dut.chol_trace.value = chol.trace
-    dut.chol_max_diag.value = chol.max_diag
-    dut.chol_dnorm.value = chol.dnorm
-    port = CholPort(dut, chol, random.Random(3), 3, (40, 120))
+    dut.chol_trace.value = solver.trace
+    dut.chol_max_diag.value = solver.max_diag
+    dut.chol_dnorm.value = solver.dnorm
+    port = CholPort(dut, solver, random.Random(3), 3, (40, 120))
     task = cocotb.start_soon(port.run())
     await FallingEdge(dut.clk)
     dut.ctl_pwr_start.value = 1
@@ -628,10 +660,11 @@ async def test_clamp_lower_bound(dut):
     rng = np.random.default_rng(21)
     chol = SkewedChol(*random_problem(rng, 6, 16))
     p_bits = w(p_at_zero(chol) * 0.3)
-    probe0 = evaluate(p_bits, chol, 0)
+    solver, p_search = at_scale(chol, p_bits)
+    probe0 = evaluate(p_search, solver, 0)
     assert probe0["feasible"] and not probe0["ok"]
-    tangent = (xf(probe0["p"]) - wf(p_bits)) / (2.0 * xf(probe0["xnorm"]))
-    _, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
+    tangent = (xf(probe0["p"]) - wf(p_search)) / (2.0 * xf(probe0["xnorm"]))
+    _, ref_hi = bounds_reference(p_search, solver, probe0, probe0["p"])
     assert tangent > ref_hi, "the case does not reach the clamp"
     out = await run_search(dut, chol, p_bits, 4, random.Random(5))
     lo_bits, hi_bits = out["bracket"]
@@ -656,9 +689,10 @@ async def test_lower_bound_flushes(dut):
     rng = np.random.default_rng(24)
     chol = InflatedChol(*random_problem(rng, 6, 16))
     p_bits = w(p_at_zero(chol) * 0.3)
-    probe0 = evaluate(p_bits, chol, 0)
+    solver, p_search = at_scale(chol, p_bits)
+    probe0 = evaluate(p_search, solver, 0)
     assert probe0["feasible"] and not probe0["ok"]
-    tangent = (xf(probe0["p"]) - wf(p_bits)) / (2.0 * xf(probe0["xnorm"]))
+    tangent = (xf(probe0["p"]) - wf(p_search)) / (2.0 * xf(probe0["xnorm"]))
     assert 0.0 < tangent < 2.0 ** -126, "the case does not flush the tangent bound"
     out = await run_search(dut, chol, p_bits, 3, random.Random(24))
     lo_bits, hi_bits = out["bracket"]
@@ -667,17 +701,21 @@ async def test_lower_bound_flushes(dut):
 
 @cocotb.test()
 async def test_scaled_channel(dut):
-    """Gram matrix scaled by 2^80 and 2^116: ||X_0||^2 near 2^-160 and 2^-232, tangent bound."""
+    """Gram matrix scaled by 2^80 and 2^116: ||X_0||^2 near 2^-160 and 2^-232, tangent bound.
+
+    P lies near 2^-80 and 2^-116, so the solver's norms arrive scaled back into the wide range."""
     await setup(dut)
     rng = np.random.default_rng(22)
     b, d = random_problem(rng, 6, 16)
     for shift in (80, 116):
         chol = CholEmulator(b * 2.0 ** shift, d)
         p_bits = w(p_at_zero(chol) * 0.3)
-        probe0 = evaluate(p_bits, chol, 0)
+        assert x_exp(chol.solve(0)["xnorm"]) - X_BIAS < -126, "||X_0||^2 is inside the wide range"
+        solver, p_search = at_scale(chol, p_bits)
+        probe0 = evaluate(p_search, solver, 0)
         assert probe0["feasible"] and not probe0["ok"]
-        assert x_exp(probe0["xnorm"]) - X_BIAS < -126, "||X_0||^2 is inside the wide range"
-        tangent = (xf(probe0["p"]) - wf(p_bits)) / (2.0 * xf(probe0["xnorm"]))
+        assert not x_exp(probe0["xnorm"]) - X_BIAS < -126, "scaled ||X_0||^2 below the wide range"
+        tangent = (xf(probe0["p"]) - wf(p_search)) / (2.0 * xf(probe0["xnorm"]))
         out = await run_search(dut, chol, p_bits, 6, random.Random(shift))
         lo_bits, hi_bits = out["bracket"]
         dut._log.info(f"shift {shift}: ||X_0||^2 {xf(probe0['xnorm']):.4g}, mu_lo {wf(lo_bits):.6g}, "
@@ -688,7 +726,8 @@ async def test_scaled_channel(dut):
 
 @cocotb.test()
 async def test_budget_at_top(dut):
-    """P = 2^127, where 1/P lies below the wide range: mu_hi = ||D||^2 / 4P and the tangent."""
+    """P = 2^127, searched as P 2^-126 = 2 on norms scaled by 2^-126: mu_hi = ||D||^2 / 4P and the
+    tangent."""
     await setup(dut)
     rng = np.random.default_rng(23)
     b, d = random_problem(rng, 5, 16)
@@ -697,11 +736,166 @@ async def test_budget_at_top(dut):
     # D scaled so that p(0) = 1.6 P, inside the wide range
     scale = math.sqrt(1.6 * 2.0 ** 127 / p_at_zero(unit))
     chol = CholEmulator(b * 2.0 ** 20, d * scale)
-    probe0 = evaluate(p_bits, chol, 0)
+    solver, p_search = at_scale(chol, p_bits)
+    probe0 = evaluate(p_search, solver, 0)
     assert probe0["feasible"] and not probe0["ok"], probe0
-    ref_lo, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
+    ref_lo, ref_hi = bounds_reference(p_search, solver, probe0, probe0["p"])
     assert 0.0 < ref_lo < ref_hi
     out = await run_search(dut, chol, p_bits, 6, random.Random(23))
     lo_bits, hi_bits = out["bracket"]
     dut._log.info(f"mu_lo {wf(lo_bits):.6g}, mu_hi {wf(hi_bits):.6g}, mu {wf(out['mu']):.6g}")
     assert out["mu"] > 0 and out["fail"] == 0
+
+
+def scaled_pair(b, d, p_unit, shift, ratio):
+    """One problem at P in [1, 4) with p(0) = ratio P, and the same one at P 2^(2 shift)."""
+    unit = CholEmulator(b, d)
+    d_near = d * math.sqrt(ratio * p_unit / p_at_zero(unit))
+    near = CholEmulator(b, d_near)
+    far = CholEmulator(b, d_near * 2.0 ** shift)
+    p_far = w(p_unit * 2.0 ** (2 * shift))
+    assert budget_shift(p_far) == -shift and search_budget(p_far) == w(p_unit)
+    return near, far, p_far
+
+
+@cocotb.test()
+async def test_budget_scaled(dut):
+    """P = 2^-120 (also 2.75 2^-120 and 1.5 2^100) against the same problem at P in [1, 4).
+
+    The solver's norms arrive scaled by 2^2c, so both runs see the same patterns, and the probes,
+    the bracket and mu must agree bit for bit, as well as with the model."""
+    await setup(dut)
+    rng = np.random.default_rng(25)
+    b, d = random_problem(rng, 6, 16, spread_db=20)
+    for p_unit, shift in ((1.0, -60), (2.75, -60), (1.5, 50)):
+        near, far, p_far = scaled_pair(b, d, p_unit, shift, 1.0 / 0.3)
+        ref = await run_search(dut, near, w(p_unit), 6, random.Random(40))
+        out = await run_search(dut, far, p_far, 6, random.Random(40))
+        dut._log.info(f"P {wf(p_far):.4g}: mu {wf(out['mu']):.6g}, bracket "
+                      f"{wf(out['bracket'][0]):.6g} {wf(out['bracket'][1]):.6g}")
+        assert ref["mu"] > 0 and ref["fail"] == 0
+        for key in ("mu", "bracket", "mu0_inf", "fail", "slot"):
+            assert out[key] == ref[key], (key, out[key], ref[key])
+        assert [m for _, m in out["started"]] == [m for _, m in ref["started"]]
+
+
+def check_after_search(out, p_bits, pv_bits, force):
+    """A check after a search whose V carries 2^c: sqrt(P / p) with the true P, and when mu = 0
+    at most 2^-c, which is exact when p <= P 2^2c."""
+    c = budget_shift(p_bits)
+    unscale = Fraction(2) ** -c
+    p = ust_fp.value(p_bits)
+    pv = x_value(pv_bits)
+    if not force and pv <= p * Fraction(2) ** (2 * c):
+        want_run = unscale != 1
+        assert out["run"] == int(want_run), (out, c)
+        assert out["scale"] == (w(float(unscale)) if want_run else ust_fp.WIDE_ONE), (out, c)
+        assert out["split"] == 0 and out["second"] == ust_fp.WIDE_ONE, out
+        return
+    check_scale(out, wf(p_bits), xf(pv_bits), True)
+    if not force:
+        applied = ust_fp.value(out["scale"])
+        if out["split"]:
+            applied *= ust_fp.value(out["second"])
+        assert applied <= unscale, (float(applied), float(unscale))
+
+
+@cocotb.test()
+async def test_scale_after_inactive_search(dut):
+    """mu = 0 with c = 60, -50, -30 and 0: 2^-c exactly for p <= P 2^2c, else sqrt(P / p)."""
+    await setup(dut)
+    rng = np.random.default_rng(26)
+    b, d = random_problem(rng, 6, 16)
+    cases = [(1.5, -60, None), (1.5, -60, 1.0), (1.5, -60, 1.25), (3.5, 50, None),
+             (3.5, 50, 1.0), (3.5, 50, 1.7), (1.0, -60, 2.0 ** 260),
+             # p just above P 2^2c, where the root can round up to 2^-c
+             (1.5, -60, 1.0 + 2.0 ** -22), (3.0, 50, 1.0 + 2.0 ** -22), (1.0, -60, 1.0 + 2.0 ** -23),
+             (2.0, 30, 1.0 + 2.0 ** -22),
+             # c = 0, where a factor of one runs no pass
+             (1.5, 0, None), (1.5, 0, 1.25)]
+    for p_unit, shift, over in cases:
+        _, far, p_far = scaled_pair(b, d, p_unit, shift, 0.6)
+        out = await run_search(dut, far, p_far, 6, random.Random(41))
+        assert out["mu"] == 0
+        # p(0) as the search found it, or P 2^2c times a ratio
+        p0 = evaluate(out["p_search"], out["solver"], 0)["p"]
+        pv_bits = p0 if over is None else xw(p_unit * over)
+        res = await run_scale(dut, p_far, pv_bits, False)
+        dut._log.info(f"P {wf(p_far):.4g} p {xf(pv_bits):.4g}: factor {res['scale']:#x}, "
+                      f"second {res['second']:#x}, split {res['split']}")
+        check_after_search(res, p_far, pv_bits, False)
+        if over is not None and over > 2.0 ** 200:
+            assert res["split"] == 1, res
+
+
+@cocotb.test()
+async def test_scale_start_checks(dut):
+    """Start checks and checks after a SEARCH_FAIL or a reset take no 2^-c.
+
+    A check right after a search with mu = 0 does, and the flag ends with that check."""
+    await setup(dut)
+    p_bits = w(1.5 * 2.0 ** -120)
+    p = wf(p_bits)
+    # warm start after reset, under and over the budget, and a matched filter
+    for pv, force in ((p / 2, False), (4 * p, False), (p / 2, True)):
+        check_scale(await run_scale(dut, p_bits, xw(pv), force), p, pv, force)
+
+    rng = np.random.default_rng(27)
+    b, d = random_problem(rng, 6, 16)
+    _, far, p_far = scaled_pair(b, d, 1.5, -60, 0.6)
+    assert p_far == p_bits
+    out = await run_search(dut, far, p_far, 6, random.Random(42))
+    assert out["mu"] == 0
+    pv_bits = evaluate(out["p_search"], out["solver"], 0)["p"]
+    check_after_search(await run_scale(dut, p_bits, pv_bits, False), p_bits, pv_bits, False)
+    # the next check is a start check again
+    for pv, force in ((p / 2, False), (4 * p, False)):
+        check_scale(await run_scale(dut, p_bits, xw(pv), force), p, pv, force)
+
+    # SEARCH_FAIL, as in test_search_fail with D and P scaled
+    b, d = random_problem(np.random.default_rng(17), 5, 12)
+    b[3:, 3:] += 1e3 * np.array([[1.0, 2.0], [2.0, 1.0]])
+    fail_far = CholEmulator(b, d * 2.0 ** -60)
+    out = await run_search(dut, fail_far, w(2.0 ** -120), 3, random.Random(10))
+    assert out["fail"] == 1
+    for pv, force in ((2.0 ** -121, False), (2.0 ** -118, False)):
+        check_scale(await run_scale(dut, w(2.0 ** -120), xw(pv), force), 2.0 ** -120, pv, force)
+
+    # reset between the search and the check
+    out = await run_search(dut, far, p_far, 6, random.Random(43))
+    assert out["mu"] == 0
+    await reset(dut)
+    check_scale(await run_scale(dut, p_bits, pv_bits, False), p, xf(pv_bits), False)
+
+
+@cocotb.test()
+async def test_scale_after_active_search(dut):
+    """mu > 0 with c = 60: the forced factor is sqrt(P / p) with the true P, never capped at 2^-c,
+    and no pass runs when it is one."""
+    await setup(dut)
+    rng = np.random.default_rng(28)
+    b, d = random_problem(rng, 6, 16, spread_db=20)
+    _, far, p_far = scaled_pair(b, d, 1.0, -60, 1.0 / 0.3)
+    p = wf(p_far)
+    for over in (None, 0.8, 1.0, 3.0):
+        out = await run_search(dut, far, p_far, 6, random.Random(44))
+        assert out["mu"] > 0 and out["fail"] == 0
+        if over is None:
+            pv_bits = evaluate(out["p_search"], out["solver"], out["mu"])["p"]
+        else:
+            pv_bits = xw(over)
+        res = await run_scale(dut, p_far, pv_bits, True)
+        dut._log.info(f"mu {wf(out['mu']):.6g} p {xf(pv_bits):.6g}: factor {res['scale']:#x}, "
+                      f"run {res['run']}")
+        if over == 0.8:
+            assert ust_fp.value(res["scale"]) > Fraction(2) ** -60, res
+        if res["run"]:
+            check_after_search(res, p_far, pv_bits, True)
+        else:
+            assert res["scale"] == ust_fp.WIDE_ONE and res["split"] == 0, res
+
+    # P = p = 2^-120 after the search: the factor is one and a pass that applies it is left out
+    out = await run_search(dut, far, p_far, 6, random.Random(45))
+    res = await run_scale(dut, p_far, xw(2.0 ** -120), True)
+    assert res["run"] == int(res["scale"] != ust_fp.WIDE_ONE), res
+    check_scale(dict(res, run=1), p, 2.0 ** -120, True)
