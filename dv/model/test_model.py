@@ -451,6 +451,49 @@ def test_zero_rates_open_no_stop():
     assert res.outcomes() == {(2, "converged", 2)} and not res.open_decisions
 
 
+@pytest.mark.parametrize("sigma2, shift", [(1.0, 0), (3.99, 0), (4.0, 1), (0.5, -1), (2.0**-120, -60),
+                                           (1.344e38, 63), (2.0**-126, -63)])
+def test_noise_shift(sigma2, shift):
+    assert um.noise_shift(sigma2) == shift
+    assert 1.0 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
+
+
+# user 0 of two receives user 1's two layers near 2^16 against a noise power of 2^-120
+def strong_interference_job(noise):
+    rng = np.random.default_rng(3)
+    parts = rng.uniform(0.5, 1.0, (2, 4, 6)) * rng.choice([-1.0, 1.0], (2, 4, 6))
+    h = bf.image_matrix(bf.matrix_image((parts[0] + 1j * parts[1]) * 2.0**8), 4, 6)
+    sigma2 = [noise, float(bf.wide(np.mean(np.abs(h) ** 2) / 100.0))]
+    return uj.Job(m=6, users=[(2, 1), (2, 2)], alpha=[1.0, 1.5], sigma2=sigma2, power=1.0, h=h, iters=2,
+                  rounds=3)
+
+
+# The unscaled R'_0 stays in the wide range, but R'_0 2^120 does not. Its pivots saturate, their
+# reciprocal square roots are zero, so Z_0 = 0, the rate is exactly zero and layer 0 is absent
+# (in iteration 2 because its column of V_2 is zero).
+def test_saturated_scaled_pivot_sets_numeric():
+    job = strong_interference_job(2.0**-120)
+    res = model_of(job)
+    assert res.status == um.BIT_NUMERIC and res.n == 2
+    for it in res.iterations:
+        fac = it.factors
+        assert it.numeric and fac.rates[0] == 0.0 and fac.rates[1] > 1.0
+        assert not np.any(fac.z[0]) and not np.any(fac.g[0]) and fac.b[0, 0] == 0.0
+        assert np.any(np.isinf(np.diag(fac.low[0])))
+    interference = job.h[:2] @ res.v_history[0][:, 1:]
+    assert 2.0**10 < np.max(np.abs(interference)) ** 2 < 2.0**127
+    assert not np.any(res.v[:, 0])
+
+
+# with the noise at 2^-100 the scaled R'_0 peaks near 2^116 and nothing saturates
+def test_scaled_pivot_inside_range():
+    res = model_of(strong_interference_job(2.0**-100))
+    assert res.status == 0
+    assert all(not it.numeric and it.factors.rates[0] > 1.0 for it in res.iterations)
+    ceiling = bf.WIDE_MAX * 2.0**-100
+    assert all(np.max(np.abs(it.factors.low[0])) ** 2 < ceiling for it in res.iterations)
+
+
 def test_single_iteration_reports_start_rate():
     rng = np.random.default_rng(14)
     job = uj.random_job(rng, 8, [(2, 2), (2, 2)], iters=1)

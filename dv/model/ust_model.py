@@ -233,19 +233,29 @@ def power(v):
     return float(np.sum(np.abs(v) ** 2))
 
 
-# lower Cholesky factor of R'_k, a non-positive pivot replaced by sigma_k^2
-def chol_floor(a, sigma2):
+# s_k, with user k's noise power held as sigma_k^2 2^-2s_k in [1, 4)
+def noise_shift(sigma2):
+    return (int(np.frexp(sigma2)[1]) - 1) // 2
+
+
+# Lower Cholesky factor of R'_k, a non-positive pivot replaced by sigma_k^2. A pivot, or the
+# diagonal it starts from, above ceiling saturates in the block, so it is held as an infinity:
+# its reciprocal square root is then zero, as is every later element of its column.
+def chol_floor(a, sigma2, ceiling=np.inf):
     n = a.shape[0]
     low = np.zeros_like(a, dtype=np.complex128)
-    replaced = False
+    replaced = saturated = False
     for j in range(n):
         piv = a[j, j].real - np.sum(np.abs(low[j, :j]) ** 2)
-        if piv <= 0.0:
+        if piv > ceiling or a[j, j].real > ceiling:
+            piv = np.inf
+            saturated = True
+        elif piv <= 0.0:
             piv = sigma2
             replaced = True
         low[j, j] = np.sqrt(piv)
         low[j + 1:, j] = (a[j + 1:, j] - low[j + 1:, :j] @ np.conj(low[j, :j])) / low[j, j]
-    return low, replaced
+    return low, replaced, saturated
 
 
 # upper-triangular C with C C^H = I + Z^H Z, the first pivot of d = 2 without cancellation
@@ -293,12 +303,14 @@ def user_factors(h, v, users, alpha, sigma2, stored=False):
         interference = hkv.copy()
         interference[:, lk] = 0.0
         r_prime = interference @ interference.conj().T + sigma2[k] * np.eye(hkv.shape[0])
-        low, replaced = chol_floor(r_prime, sigma2[k])
-        numeric |= replaced
-        z = solve_triangular(low, hkv[:, lk], lower=True)
+        # the block factors R'_k 2^-2s_k, so its pivots saturate above WIDE_MAX 2^2s_k
+        ceiling = bf.WIDE_MAX * 2.0 ** (2 * noise_shift(sigma2[k]))
+        low, replaced, saturated = chol_floor(r_prime, sigma2[k], ceiling)
+        numeric |= replaced or saturated
+        z = solve_triangular(low, hkv[:, lk], lower=True, check_finite=False)
         c, w, det = upper_factor(z)
         rates[k] = np.log2(det)
-        low_inv = solve_triangular(low, np.eye(low.shape[0]), lower=True)
+        low_inv = solve_triangular(low, np.eye(low.shape[0]), lower=True, check_finite=False)
         t = np.sqrt(alpha[k]) * solve_triangular(c, z.conj().T @ low_inv, lower=False)
         g[lk, :] = t @ h[rk, :]
         d_mat[lk, lk] = np.sqrt(alpha[k]) * c.conj().T
