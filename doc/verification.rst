@@ -8,8 +8,9 @@ compare every completion, record and emitted precoder with the reference model o
 specification run in float64, within the bounds given in its section Verification tolerances.
 SystemVerilog checkers are bound into the units and stop the simulation on a protocol or
 invariant violation. Every testbench runs in the simulator for regression, and all but
-``test_review``, ``test_order``, ``test_range``, ``test_chol_review``, ``test_chol_timing`` and the
-two store tests of ``test_closure`` also run in Verilator for coverage.
+``test_review``, ``test_order``, ``test_range``, ``test_range_user``, ``test_chol_review``,
+``test_chol_timing`` and the two store tests of ``test_closure`` also run in Verilator for
+coverage.
 
 Testbenches
 -----------
@@ -33,6 +34,9 @@ Testbenches
      - ``ust_top``
      - large, and small for all but the two store tests (coverage: small)
    * - ``test_range``
+     - ``ust_top``
+     - large and small (not in the coverage run)
+   * - ``test_range_user``
      - ``ust_top``
      - large and small (not in the coverage run)
    * - ``test_order``
@@ -102,7 +106,11 @@ range, rounds the scale factor to the wide format and applies a factor outside t
 two passes. The model tests ``test_scale_factor_rounded_to_wide``,
 ``test_scale_factor_outside_the_wide_range``, ``test_start_scaled_outside_the_wide_range``,
 ``test_search_norms_below_the_wide_range``, ``test_probe_norm_at_the_top_of_the_wide_range`` and
-``test_zero_rates_open_no_stop`` pin these rules.
+``test_zero_rates_open_no_stop`` pin these rules. The model measures each pivot of R'_k against
+the largest wide value times 2^2s_k, which is the saturation of the scaled R'_k 2^-2s_k that the
+block factors, and holds a saturated pivot as an infinity, so its reciprocal square root and the
+rest of its column are zero. ``test_noise_shift``, ``test_saturated_scaled_pivot_sets_numeric``
+and ``test_scaled_pivot_inside_range`` pin this rule.
 
 The emitted V is compared as a whole and column by column. The checker's own tests in
 ``dv/top/test_check.py`` run under ``make model-test``:
@@ -712,6 +720,30 @@ Algorithm
        interference on a user's first row flush to zero, so its second pivot is near
        -0.97 R'[1, 1] in every term order the testbench tries and with rsqrt errors up to 2 ulp)
      - ``numeric_flag``, ``top_numeric``, ``top_numeric_job``
+   * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: a noise power of
+       2^-120 against two interfering layers near 2^16, so R'_k 2^120 saturates while R'_k stays
+       in range and far from singular. The user's rate is exactly zero, its layer is absent and
+       its column of V is zero.
+     - ``test_range_user.test_scaled_pivot_saturates_numeric`` (a user of one row and one of two
+       rows, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
+     - not measured
+   * - a single-stream user of one row whose sigma_k^2 W_k lies above the largest wide value while
+       every entry of R'_k stays below 2^127 (rows at 2^65, sigma^2 near 2^123), mu = 0 and V_3
+       emitted
+     - ``test_range_user.test_lone_user_noise_times_weight_above_range`` (two seeds)
+     - not measured
+   * - a single-stream user of four rows whose row 3 of HV lies above 2^64 at V_1 (rows at 2^64
+       and 2^61), mu = 0 and V_3 emitted
+     - ``test_range_user.test_four_row_user_square_above_range`` (two seeds)
+     - not measured
+   * - R'_k above the largest wide value (near 2^135 to 2^137) for two users of two streams, with
+       the constraint active
+     - ``test_range_user.test_interference_above_range`` (three seeds)
+     - not measured
+   * - a matched filter of rows at 2^62 with the noise raised by 2^124, so that the scaled noise
+       power is near one
+     - ``test_range_user.test_high_channel_seeds`` (seeds 0 to 5)
+     - not measured
    * - first pivot of C_k for d_k = 2 without cancellation
      - ``test_user.test_aligned_rows``
      - not measured
