@@ -740,9 +740,14 @@ Algorithm
        the constraint active
      - ``test_range_user.test_interference_above_range`` (three seeds)
      - not measured
-   * - a matched filter of rows at 2^62 with the noise raised by 2^124, so that the scaled noise
-       power is near one
-     - ``test_range_user.test_high_channel_seeds`` (seeds 0 to 5)
+   * - a matched filter of rows at 2^62 (row exponents of 62) with P = 1 and the noise raised by
+       2^124, so that the scaled noise power is near one. Gaussian rows, each the exact 2^62 image
+       of a row peaking in [1/2, 1), with an SNR drawn from 5 to 30 dB, and rows of uniform part
+       magnitudes from 0.85 to 1 of 2^62 at 5 dB. In the model's runs every entry of R'_k and
+       sigma_k^2 W_k stays below 2^127 (up to 2^124.6 for the Gaussian rows and 2^126.9 for the
+       uniform ones). The bound for such a start is ||h||^2, below 12 times 2^124 for rows at 2^62,
+       and Gaussian rows stay well under it.
+     - ``test_range_user.test_high_channel_seeds`` (seeds 0 to 5 of each channel)
      - not measured
    * - first pivot of C_k for d_k = 2 without cancellation
      - ``test_user.test_aligned_rows``

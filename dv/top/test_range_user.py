@@ -5,8 +5,8 @@ import bf
 import ust_job as uj
 import ust_model as um
 from ust_bench import Bench
-from test_range import (HELD_CEILING, STRICT_ALL, high_channel_job, parts_of, report, run_checked, start_power,
-                        tag_of, wide)
+from test_range import (HELD_CEILING, STRICT_ALL, USERS, high_channel_job, parts_of, report, run_checked,
+                        start_power, tag_of, wide)
 
 
 def part_channel(rng, exponents, m):
@@ -169,18 +169,65 @@ async def test_interference_above_range(dut):
 
 # matched filter of rows at 2^62 with the noise raised by 2^124
 
+# Gaussian rows are held at their own exponents and then given row exponent 62, so the job is the
+# exact 2^62 image of one whose rows peak in [1/2, 1), and its noise power is that job's times 2^124.
+def gaussian_high_channel_job(seed, tag, base):
+    rng = np.random.default_rng(seed)
+    image = bytearray(bf.matrix_image(uj.cgauss(rng, (3, 6))))
+    image[:3] = bytes([62] * 3)
+    h = bf.image_matrix(bytes(image), 3, 6)
+    snr_db = float(rng.uniform(5.0, 30.0))
+    sigma2 = wide(np.mean(np.abs(h * 2.0**-62) ** 2) / 10.0 ** (snr_db / 10.0) * 2.0**124)
+    alpha = [wide(a) for a in rng.uniform(0.5, 2.0, 2)]
+    return uj.Job(m=6, users=USERS, alpha=alpha, sigma2=[sigma2] * 2, power=1.0, h=h, iters=2, rounds=3, tag=tag,
+                  base=base), snr_db
+
+
+# largest sigma_k^2 W_k and |x|^2 of a user's own layer over the model's run, unscaled
+def noise_weight_and_signal(job, expected):
+    rows, layers = um.user_slices(job.users)
+    weighted = signal = 0.0
+    for v, it in zip(expected.v_history, expected.iterations):
+        hv = job.h @ v
+        for rk, lk, sigma2, w in zip(rows, layers, job.sigma2, it.factors.w):
+            weighted = max(weighted, sigma2 * float(np.max(np.abs(w))))
+            signal = max(signal, float(np.max(np.abs(hv[rk, lk]) ** 2)))
+    return weighted, signal
+
+
 @cocotb.test()
 async def test_high_channel_seeds(dut):
     bench = await Bench.create(dut)
     await bench.start()
+    failures = []
+
+    # gaussian parts, SNR drawn from 5 to 30 dB
+    made = [gaussian_high_channel_job(seed, tag_of(bench, 11), bench.slot()) for seed in range(6)]
+    jobs = [job for job, _ in made]
+    expected = [bench.load(job) for job in jobs]
+    for (job, snr_db), exp in zip(made, expected):
+        log_job(bench, job, exp)
+        weighted, signal = noise_weight_and_signal(job, exp)
+        bench.log.info("    SNR %.2f dB, sigma^2 2^%.2f, sigma_k^2 W_k up to 2^%.2f, |x|^2 up to 2^%.2f", snr_db,
+                       np.log2(job.sigma2[0]), np.log2(weighted), np.log2(signal))
+        assert all(bf.signed_byte(b) == 62 for b in bf.matrix_image(job.h)[:3])
+        assert exp.status == 0 and exp.n == 2
+        check_held(bench, job, exp)
+    failures += await run_checked(bench, jobs, expected)
+
+    # uniform parts from 0.85 to 1 of 2^62, 5 dB
     jobs = [high_channel_job(seed, tag_of(bench, 11), bench.slot()) for seed in range(6)]
     expected = [bench.load(job) for job in jobs]
     for job, exp in zip(jobs, expected):
         log_job(bench, job, exp)
-        bench.log.info("    start power 2^%.2f", np.log2(start_power(job)))
+        weighted, signal = noise_weight_and_signal(job, exp)
+        bench.log.info("    start power 2^%.2f, sigma_k^2 W_k up to 2^%.2f, |x|^2 up to 2^%.2f",
+                       np.log2(start_power(job)), np.log2(weighted), np.log2(signal))
         assert exp.status == 0 and exp.n == 2
         check_held(bench, job, exp)
-    report(await run_checked(bench, jobs, expected))
+    failures += await run_checked(bench, jobs, expected)
+
+    report(failures)
     bench.assert_clean()
 
 
