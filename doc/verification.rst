@@ -102,7 +102,12 @@ range, rounds the scale factor to the wide format and applies a factor outside t
 two passes. The model tests ``test_scale_factor_rounded_to_wide``,
 ``test_scale_factor_outside_the_wide_range``, ``test_start_scaled_outside_the_wide_range``,
 ``test_search_norms_below_the_wide_range``, ``test_probe_norm_at_the_top_of_the_wide_range`` and
-``test_zero_rates_open_no_stop`` pin these rules.
+``test_zero_rates_open_no_stop`` pin these rules. The model applies the saturation rule of the
+search to the elements of Y and X times 2^c and to ||Y||_F^2, ||X||_F^2 and p times 2^2c, as the
+solver holds them, and it forms the updated V as 2^c G^H X before the scale check removes the
+factor. ``test_probe_norm_at_the_top_of_the_wide_range`` runs at six budgets from 2^-126 to
+1.9 2^127, and ``test_budget_shift``, ``test_saturation_rule_follows_the_budget`` and
+``test_update_removes_the_shift`` pin the shift and its removal.
 
 The emitted V is compared as a whole and column by column. The checker's own tests in
 ``dv/top/test_check.py`` run under ``make model-test``:

@@ -169,10 +169,11 @@ def test_probe_norm_and_saturation_rules():
     assert um.probe(b_mat, d_mat, 0.0, 2.0**-5).feasible
     pr = um.probe(b_mat, d_mat, 0.0, 2.0**-5 * (1.0 - 2.0**-20))
     assert not pr.feasible and pr.cause == "norm"
-    pr = um.probe(np.eye(2) * 2e-38, d_mat, 0.0, 1e300)
+    # P = 1 leaves the norms unscaled
+    pr = um.probe(np.eye(2) * 2e-38, d_mat, 0.0, 1.0)
     assert not pr.feasible and pr.cause == "saturation"
     # below 2^-126 both layers are absent, and p = 0
-    pr = um.probe(np.eye(2) * 1e-38, d_mat, 0.0, 1e300)
+    pr = um.probe(np.eye(2) * 1e-38, d_mat, 0.0, 1.0)
     assert pr.feasible and pr.p == 0.0 and not np.any(pr.x)
 
 
@@ -277,13 +278,57 @@ def test_search_norms_below_the_wide_range():
     assert np.allclose(high.x * 2.0**80, low.x, rtol=1e-12, atol=0.0)
 
 
-# ||X||_F^2 = 1 / b^2 for B = b and D = 1: feasible up to the largest wide value and not above it
-def test_probe_norm_at_the_top_of_the_wide_range():
-    d_mat = np.eye(1, dtype=np.complex128)
+
+
+@pytest.mark.parametrize("budget", [2.0**-126, 1.5 * 2.0**-101, 1.0, 3.0, 2.0**100, 1.9 * 2.0**127])
+def test_budget_shift(budget):
+    shift = um.budget_shift(budget)
+    assert 1.0 <= budget * 2.0 ** (2 * shift) < 4.0
+    assert -63 <= shift <= 63
+
+
+# The saturation rule reads ||Y||^2, ||X||^2 and p times 2^2c. B = b and D = delta give
+# ||X||^2 = delta^2 / b^2, set here to 0.99 and 1.01 of the largest wide value after scaling,
+# with b = 2^-120 so that ||Y||^2 2^2c stays near 2^8, below 2^16 P 2^2c.
+@pytest.mark.parametrize("budget", [2.0**-126, 1.5 * 2.0**-101, 1.0, 3.0, 2.0**100, 1.9 * 2.0**127])
+def test_probe_norm_at_the_top_of_the_wide_range(budget):
+    shift = um.budget_shift(budget)
+    b_mat = np.eye(1, dtype=np.complex128) * 2.0**-120
     for ratio, feasible in ((0.99, True), (1.01, False)):
-        b_mat = np.eye(1, dtype=np.complex128) / np.sqrt(ratio * bf.WIDE_MAX)
-        pr = um.probe(b_mat, d_mat, 0.0, 1e300)
+        delta = np.sqrt(ratio * bf.WIDE_MAX) * 2.0 ** (-120 - shift)
+        pr = um.probe(b_mat, np.eye(1, dtype=np.complex128) * delta, 0.0, budget)
         assert pr.feasible == feasible and (feasible or pr.cause == "saturation")
+        assert abs(pr.x2 * 2.0 ** (2 * shift) / (ratio * bf.WIDE_MAX) - 1.0) < 1e-12
+
+
+# ||X||^2 = 2^8 saturates against P = 2^-126, where c = 63, and ||X||^2 = 2^190 does not
+# against P = 2^100, where c = -50
+def test_saturation_rule_follows_the_budget():
+    b_mat = np.eye(1, dtype=np.complex128) * 2.0**-120
+    pr = um.probe(b_mat, np.eye(1, dtype=np.complex128) * 2.0**-116, 0.0, 2.0**-126)
+    assert pr.x2 == 2.0**8 and pr.y2 <= um.SEARCH_LIMIT * 2.0**-126
+    assert not pr.feasible and pr.cause == "saturation"
+    b_mat = np.eye(1, dtype=np.complex128) * 2.0**-80
+    pr = um.probe(b_mat, np.eye(1, dtype=np.complex128) * 2.0**15, 0.0, 2.0**100)
+    assert pr.x2 == 2.0**190 and pr.feasible and pr.p == 2.0**110
+
+
+# With mu = 0 the V that leaves the array times 2^c is scaled back by 2^-c when its power is
+# within P, which gives fp24(G^H X) itself, and to P when its power exceeds P.
+@pytest.mark.parametrize("budget", [2.0**-126, 2.0**-100, 1.0, 2.0**100, 1.9 * 2.0**127])
+def test_update_removes_the_shift(budget):
+    rng = np.random.default_rng(31)
+    g = uj.cgauss(rng, (3, 8))
+    x = uj.cgauss(rng, (3, 3))
+    v = bf.fp24(g.conj().T @ x)
+    for ratio in (0.5, 1.0):
+        x_at = x * np.sqrt(ratio * budget / um.power(v))
+        found = um.Search(0.0, x_at, False, False)
+        assert np.array_equal(um.update_v(g, found, budget), bf.fp24(g.conj().T @ x_at))
+    found = um.Search(0.0, x * np.sqrt(3.0 * budget / um.power(v)), False, False)
+    assert abs(um.power(um.update_v(g, found, budget)) / budget - 1.0) <= 2.0**-14
+    found = um.Search(0.5, x * np.sqrt(0.2 * budget / um.power(v)), False, False)
+    assert abs(um.power(um.update_v(g, found, budget)) / budget - 1.0) <= 2.0**-14
 
 
 # jobs

@@ -396,6 +396,11 @@ def saturates(*values):
     return any(np.any(np.abs(v) > bf.WIDE_MAX) for v in values)
 
 
+# c = -floor(e_P / 2) for e_P the unbiased exponent of P, so that P 2^2c lies in [1, 4)
+def budget_shift(budget):
+    return -((int(np.frexp(budget)[1]) - 1) // 2)
+
+
 # one solve of (B + mu I) X = D with the infeasibility tests, on the present layers only; with
 # decisions and G the pivot and norm tests report where they are open
 def probe(b_mat, d_mat, mu, budget, g=None, decisions=None, absent=None):
@@ -429,8 +434,10 @@ def probe(b_mat, d_mat, mu, budget, g=None, decisions=None, absent=None):
     x = np.zeros(d_mat.shape, dtype=np.complex128)
     x[rows, :] = x_kept
     result = Probe(mu, True, p, y2, x2, x)
-    # a saturated value anywhere in the factor, Y, X or a norm
-    if saturates(low, y, x_kept, y2, x2, p) or not np.isfinite(p):
+    # a saturated value anywhere in the factor, Y, X or a norm, where Y and X are held times 2^c
+    shift = 2.0 ** budget_shift(budget)
+    held = (y * shift, x_kept * shift, y2 * shift**2, x2 * shift**2, p * shift**2)
+    if saturates(low, *held) or not np.isfinite(p):
         result.feasible, result.p, result.cause = False, np.inf, "saturation"
         return result
     limit = SEARCH_LIMIT * budget
@@ -585,12 +592,29 @@ def scale_to(v, budget):
     p = power(v)
     if p == 0.0:
         return v
-    factor = float(bf.extended(np.sqrt(budget / p)))
+    return apply_factor(v, float(bf.extended(np.sqrt(budget / p))))
+
+
+def apply_factor(v, factor):
     if bf.MIN_NORMAL <= factor < 2.0**128:
         return bf.fp24(v * factor)
     half = int((int(np.frexp(factor)[1]) - 1) / 2)
     v = bf.to_fp24_exact(v * 2.0**half)
     return bf.fp24(v * (factor * 2.0**-half))
+
+
+# V = G^H X leaves the array times 2^c. With mu > 0 it is scaled to P, and with mu = 0 by the
+# smaller of 2^-c and sqrt(P / p), which leaves V unscaled unless its power exceeds P.
+def update_v(g, found, budget):
+    shift = budget_shift(budget)
+    v = bf.fp24(g.conj().T @ (found.x * 2.0**shift))
+    if found.mu > 0.0:
+        return scale_to(v, budget)
+    p = power(v)
+    if p == 0.0:
+        return v
+    factor = min(2.0**-shift, float(bf.extended(np.sqrt(budget / p))))
+    return v if factor == 1.0 else apply_factor(v, factor)
 
 
 def matched_filter(h, users):
@@ -818,9 +842,7 @@ def run_job(desc_words, memory, build=LARGE, error_ranges=(), desc_addr=None, fl
                 flags |= BIT_SEARCH_FAIL
                 emit, n_reported = i, i
             break
-        v_next = bf.fp24(fac.g.conj().T @ found.x)
-        if found.mu > 0.0 or power(v_next) > budget:
-            v_next = scale_to(v_next, budget)
+        v_next = update_v(fac.g, found, budget)
         history.append(v_next)
         mus.append(found.mu)
     if emit is None:
