@@ -8,8 +8,8 @@ compare every completion, record and emitted precoder with the reference model o
 specification run in float64, within the bounds given in its section Verification tolerances.
 SystemVerilog checkers are bound into the units and stop the simulation on a protocol or
 invariant violation. Every testbench runs in the simulator for regression, and all but
-``test_review``, ``test_order``, ``test_range``, ``test_chol_review``, ``test_chol_timing`` and the
-two store tests of ``test_closure`` also run in Verilator for coverage.
+``test_review``, ``test_order``, ``test_range``, ``test_range_solver``, ``test_chol_review``,
+``test_chol_timing`` and the two store tests of ``test_closure`` also run in Verilator for coverage.
 
 Testbenches
 -----------
@@ -33,6 +33,9 @@ Testbenches
      - ``ust_top``
      - large, and small for all but the two store tests (coverage: small)
    * - ``test_range``
+     - ``ust_top``
+     - large and small (not in the coverage run)
+   * - ``test_range_solver``
      - ``ust_top``
      - large and small (not in the coverage run)
    * - ``test_order``
@@ -779,6 +782,27 @@ Algorithm
    * - ||X||_F^2 above the largest wide value at every probe, with the scale factor inside the
        wide range (channel at 2^-40, P = 2^80), ``SEARCH_FAIL`` and V_1 emitted
      - ``test_range.test_norm_above_range_search_fail``
+     - not measured
+   * - X of the solver near 2^-120, where its smaller parts flush unless D is scaled by 2^c: an
+       ordinary job of two users (one and two streams, alpha 1.289 and 3.193, sigma^2 1.727e-5
+       and 0.347, t = 2^-5, I = 2, R = 3, matched-filter start) with its channel 2^62 higher
+       (row exponents 57, 57, 62, 61) and P = 2.197e-37, and with its channel 2^60 higher and
+       P = 8.6e-37. Each run also logs the float64 rate of the emitted V beside the model's.
+     - ``test_range_solver.test_solver_x_near_bottom_s62``,
+       ``test_range_solver.test_solver_x_near_bottom_s60`` (both builds)
+     - not measured
+   * - one job of three mixed users at 5.6 dB with the constraint active, run with its channel
+       scaled by 2^s and P by 2^-2s for s = 0, 30, 60, 62 and -60. Every run is checked against
+       the model, and the block's rates and mu 2^-2s of each scaled run against its own run at
+       s = 0, within the tolerances of WSR and mu. The job keeps B + mu_hi I below 2^127 at
+       s = 62 and its Gram products large enough at s = -60.
+     - ``test_range_solver.test_scaled_job_keeps_its_outcome`` (both builds)
+     - not measured
+   * - inactive constraint (mu = 0 at every iteration, emitted power near 0.56 P) at P = 2^100
+       and P = 2^-100 with the channel scaled by 2^-50 and 2^50, where the V that leaves the array
+       is scaled back by 2^-c. ||X_0||_F^2 is near 2^191 at P = 2^100. The power of the emitted V
+       must lie within (1 +- 0.05)^2 of the model's and its float64 rate within 1% of the model's.
+     - ``test_range_solver.test_inactive_constraint_far_budget`` (both builds)
      - not measured
    * - final probe skipped when the bracket has moved
      - ``test_pwr.test_active``
