@@ -598,6 +598,7 @@ module ust_top (
       .ctl_job_l(ctl_job_l),
       .ctl_job_n(ctl_job_n),
       .ctl_job_thr(ctl_job_thr),
+      .ctl_job_p(ctl_job_p),
       .ctl_user_nrx(ctl_user_nrx),
       .ctl_user_nstr(ctl_user_nstr),
       .ctl_user_row0(ctl_user_row0),

@@ -7,6 +7,7 @@ module ust_user (
     ctl_job_l,
     ctl_job_n,
     ctl_job_thr,
+    ctl_job_p,
     ctl_user_nrx,
     ctl_user_nstr,
     ctl_user_row0,
@@ -53,6 +54,10 @@ module ust_user (
   localparam T_DEPTH = 4 * UST_L_MAX;
   localparam T_ADDR_W = LAYER_W + 2;
   localparam D_W = 2 * CW;
+  localparam FW = UST_WIDE_FRAC_W;
+  localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
+  localparam [UST_EXP_W-1:0] EXP_ONE = UST_EXP_BIAS;
+  localparam [UST_EXP_W-1:0] EXP_TWO = UST_EXP_BIAS + 1;
 
   // groups of four users, filled two at a time, run on either core
   localparam CTX = 4;
@@ -94,6 +99,10 @@ module ust_user (
   input [DIM_W-1:0] ctl_job_n;
   /* verilator lint_on UNUSEDSIGNAL */
   input [W-1:0] ctl_job_thr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the exponent of P sets the factor of D
+  input [W-1:0] ctl_job_p;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [3*UST_K_MAX-1:0] ctl_user_nrx;
   input [2*UST_K_MAX-1:0] ctl_user_nstr;
   input [DIM_W*UST_K_MAX-1:0] ctl_user_row0;
@@ -152,6 +161,49 @@ module ust_user (
     end
   endfunction
 
+  // -floor(e / 2) for e the unbiased exponent of a positive value, from its biased exponent
+  function [7:0] half_exp_shift;
+    input [UST_EXP_W-1:0] exp_biased;
+    begin
+      half_exp_shift = 8'd64 - ({1'b0, exp_biased[UST_EXP_W-1:1]} + {7'd0, exp_biased[0]});
+    end
+  endfunction
+
+  // x 2^shift, flushing below the wide range and saturating above it
+  function [W-1:0] pow2_scale;
+    input [W-1:0] x;
+    input [7:0] shift;
+    reg [UST_EXP_W-1:0] exp_in;
+    reg [9:0] exp_out;
+    begin
+      exp_in  = x[W-2:FW];
+      exp_out = {2'b00, exp_in} + {{2{shift[7]}}, shift};
+      if (exp_in == {UST_EXP_W{1'b0}} || exp_out[9] || exp_out == 10'd0) begin
+        pow2_scale = {W{1'b0}};
+      end else if (exp_in == EXP_SAT || exp_out >= {2'b00, EXP_SAT}) begin
+        pow2_scale = {x[W-1], EXP_SAT, {FW{1'b0}}};
+      end else begin
+        pow2_scale = {x[W-1], exp_out[UST_EXP_W-1:0], x[FW-1:0]};
+      end
+    end
+  endfunction
+
+  function [CW-1:0] pow2_scale_complex;
+    input [CW-1:0] z;
+    input [7:0] shift;
+    begin
+      pow2_scale_complex = {pow2_scale(z[CW-1:W], shift), pow2_scale(z[W-1:0], shift)};
+    end
+  endfunction
+
+  // sigma^2 2^-2s, whose exponent is 127 or 128 by the parity of its own
+  function [W-1:0] sigma2_scaled;
+    input [W-1:0] x;
+    begin
+      sigma2_scaled = {x[W-1], x[FW] ? EXP_ONE : EXP_TWO, x[FW-1:0]};
+    end
+  endfunction
+
   function [3:0] pair_count;
     input [2:0] nrx;
     begin
@@ -201,6 +253,8 @@ module ust_user (
   reg [DIM_W-1:0] acc_layer;
   reg [2:0] acc_slot;
   reg [4:0] drain_count;
+  reg [7:0] acc_shift_a;
+  reg [7:0] acc_shift_b;
 
   // group handed from the front end to a core
   reg [CTX-1:0] group_valid;
@@ -256,6 +310,8 @@ module ust_user (
   wire [W-1:0] sel_alpha_b = ctl_user_alpha[W*sel_b+:W];
   wire [W-1:0] sel_sigma2_a = ctl_user_sigma2[W*sel_a+:W];
   wire [W-1:0] sel_sigma2_b = ctl_user_sigma2[W*sel_b+:W];
+  wire [W-1:0] sel_scaled_sigma2_a = sigma2_scaled(sel_sigma2_a);
+  wire [W-1:0] sel_scaled_sigma2_b = sigma2_scaled(sel_sigma2_b);
   wire acc_init = (acc_state == AC_SEL);
   wire [LAYER_W-1:0] acc_layer1_a = acc_layer0_a + 1'b1;
   wire [LAYER_W-1:0] acc_layer1_b = acc_layer0_b + 1'b1;
@@ -458,8 +514,10 @@ module ust_user (
       group_layer0[LAYER_W*ctx_b+:LAYER_W] <= sel_layer0_b[LAYER_W-1:0];
       group_alpha[W*ctx_a+:W] <= sel_alpha_a;
       group_alpha[W*ctx_b+:W] <= sel_alpha_b;
-      group_sigma2[W*ctx_a+:W] <= sel_sigma2_a;
-      group_sigma2[W*ctx_b+:W] <= sel_sigma2_b;
+      group_sigma2[W*ctx_a+:W] <= sel_scaled_sigma2_a;
+      group_sigma2[W*ctx_b+:W] <= sel_scaled_sigma2_b;
+      acc_shift_a <= half_exp_shift(sel_sigma2_a[W-2:FW]);
+      acc_shift_b <= half_exp_shift(sel_sigma2_b[W-2:FW]);
     end
   end
 
@@ -603,6 +661,20 @@ module ust_user (
       .lane_wb_data(lane_wb_data[7])
   );
 
+  // Rows are scaled by 2^-s_k of their user as they are captured. The memory's read data leave
+  // a register, so the exponent add fits ahead of the row buffer writes.
+  wire [7:0] load_shift = load_capture_row[2] ? acc_shift_b : acc_shift_a;
+  wire [CW*UST_L_MAX-1:0] load_lanes;
+  genvar load_lane;
+
+  generate
+    for (load_lane = 0; load_lane < UST_L_MAX; load_lane = load_lane + 1) begin : g_load_scale
+      assign load_lanes[CW*load_lane+:CW] = pow2_scale_complex(
+          mem_user_mem_rdata[CW*load_lane+:CW], load_shift
+      );
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_vld_pipe <= {UST_RD_LAT{1'b0}};
@@ -618,20 +690,20 @@ module ust_user (
   always @(posedge clk) begin
     load_row_pipe <= {load_row_pipe[3*UST_RD_LAT-4:0], load_slot};
 
-    // sums start from sigma^2 on the diagonal
+    // sums start from the scaled sigma^2 on the diagonal
     if (acc_init) begin
       for (pair_idx = 0; pair_idx < 16; pair_idx = pair_idx + 1) begin
         acc_r[{ctx_a, pair_idx[3:0]}] <= {CW{1'b0}};
         acc_r[{ctx_b, pair_idx[3:0]}] <= {CW{1'b0}};
       end
-      acc_r[{ctx_a, 4'd0}] <= {{W{1'b0}}, sel_sigma2_a};
-      acc_r[{ctx_a, 4'd2}] <= {{W{1'b0}}, sel_sigma2_a};
-      acc_r[{ctx_a, 4'd5}] <= {{W{1'b0}}, sel_sigma2_a};
-      acc_r[{ctx_a, 4'd9}] <= {{W{1'b0}}, sel_sigma2_a};
-      acc_r[{ctx_b, 4'd0}] <= {{W{1'b0}}, sel_sigma2_b};
-      acc_r[{ctx_b, 4'd2}] <= {{W{1'b0}}, sel_sigma2_b};
-      acc_r[{ctx_b, 4'd5}] <= {{W{1'b0}}, sel_sigma2_b};
-      acc_r[{ctx_b, 4'd9}] <= {{W{1'b0}}, sel_sigma2_b};
+      acc_r[{ctx_a, 4'd0}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
+      acc_r[{ctx_a, 4'd2}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
+      acc_r[{ctx_a, 4'd5}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
+      acc_r[{ctx_a, 4'd9}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
+      acc_r[{ctx_b, 4'd0}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
+      acc_r[{ctx_b, 4'd2}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
+      acc_r[{ctx_b, 4'd5}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
+      acc_r[{ctx_b, 4'd9}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
       for (pair_idx = 0; pair_idx < 8; pair_idx = pair_idx + 1) begin
         acc_x[{ctx_a, pair_idx[2:0]}] <= {CW{1'b0}};
         acc_x[{ctx_b, pair_idx[2:0]}] <= {CW{1'b0}};
@@ -649,25 +721,21 @@ module ust_user (
     if (load_capture) begin
       for (lane = 0; lane < UST_L_MAX; lane = lane + 1) begin
         if (load_capture_row[2]) begin
-          user_rowbuf_b[{
-            load_capture_row[1:0], lane[LAYER_W-1:0]
-          }] <= mem_user_mem_rdata[CW*lane+:CW];
+          user_rowbuf_b[{load_capture_row[1:0], lane[LAYER_W-1:0]}] <= load_lanes[CW*lane+:CW];
         end else begin
-          user_rowbuf_a[{
-            load_capture_row[1:0], lane[LAYER_W-1:0]
-          }] <= mem_user_mem_rdata[CW*lane+:CW];
+          user_rowbuf_a[{load_capture_row[1:0], lane[LAYER_W-1:0]}] <= load_lanes[CW*lane+:CW];
         end
       end
       if (load_capture_row[2]) begin
-        acc_x[{ctx_b, load_capture_row[1:0], 1'b0}] <= mem_user_mem_rdata[CW*acc_layer0_b+:CW];
+        acc_x[{ctx_b, load_capture_row[1:0], 1'b0}] <= load_lanes[CW*acc_layer0_b+:CW];
         acc_x[{
           ctx_b, load_capture_row[1:0], 1'b1
-        }] <= acc_d2_b ? mem_user_mem_rdata[CW*acc_layer1_b+:CW] : {CW{1'b0}};
+        }] <= acc_d2_b ? load_lanes[CW*acc_layer1_b+:CW] : {CW{1'b0}};
       end else begin
-        acc_x[{ctx_a, load_capture_row[1:0], 1'b0}] <= mem_user_mem_rdata[CW*acc_layer0_a+:CW];
+        acc_x[{ctx_a, load_capture_row[1:0], 1'b0}] <= load_lanes[CW*acc_layer0_a+:CW];
         acc_x[{
           ctx_a, load_capture_row[1:0], 1'b1
-        }] <= acc_d2_a ? mem_user_mem_rdata[CW*acc_layer1_a+:CW] : {CW{1'b0}};
+        }] <= acc_d2_a ? load_lanes[CW*acc_layer1_a+:CW] : {CW{1'b0}};
       end
     end
   end
@@ -843,6 +911,14 @@ module ust_user (
   wire [D_W-1:0] d_rd_data;
   reg t_rd_s1;
   reg d_rd_s1;
+  reg [7:0] t_shift_s1;
+  reg [7:0] d_shift_s1;
+
+  // The factor of each read is looked up in the request cycle, so the read data cycle holds
+  // only the exponent add. T leaves scaled by 2^-s_k of the layer's user, D by 2^c of P.
+  wire [LAYER_W-1:0] t_layer = mac_t_layer[LAYER_W-1:0];
+  wire [USER_SEL_W-1:0] t_user = ctl_layer_user[USER_W*t_layer+:USER_SEL_W];
+  wire [UST_EXP_W-1:0] t_sigma2_exp = ctl_user_sigma2[W*t_user+FW+:UST_EXP_W];
 
   ust_ram_1r1w #(
       .DEPTH(T_DEPTH),
@@ -881,8 +957,15 @@ module ust_user (
   end
 
   always @(posedge clk) begin
-    if (t_rd_s1) user_t_data <= t_rd_data;
-    if (d_rd_s1) user_d_data <= d_rd_data;
+    if (mac_t_req) t_shift_s1 <= half_exp_shift(t_sigma2_exp);
+    if (chol_d_req) d_shift_s1 <= half_exp_shift(ctl_job_p[W-2:FW]);
+    if (t_rd_s1) user_t_data <= pow2_scale_complex(t_rd_data, t_shift_s1);
+    if (d_rd_s1) begin
+      user_d_data <= {
+        pow2_scale_complex(d_rd_data[D_W-1:CW], d_shift_s1),
+        pow2_scale_complex(d_rd_data[CW-1:0], d_shift_s1)
+      };
+    end
   end
 
 endmodule

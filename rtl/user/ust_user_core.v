@@ -54,6 +54,7 @@ module ust_user_core (
   localparam R_REGS = 10;
   localparam X_REGS = 8;
   localparam integer IX_X00 = 14;
+  localparam [RF_ADDR_W-1:0] RG_R00 = 6'd0;
   localparam [RF_ADDR_W-1:0] RG_SIG = 6'd22;
   localparam [RF_ADDR_W-1:0] RG_ALPHA = 6'd23;
   localparam [RF_ADDR_W-1:0] RG_WSR = 6'd25;
@@ -375,6 +376,7 @@ module ust_user_core (
   (* keep *) reg [FW-1:0] mul_ir_b_cross_s1;
   reg cadd_vld_s1;
   reg cadd_piv_s1;
+  reg cadd_piv0_s1;
   reg [PHYS_W-1:0] cadd_dst_s1;
   reg [CW-1:0] cadd_a_s1;
   reg [CW-1:0] cadd_b_s1;
@@ -394,6 +396,7 @@ module ust_user_core (
   reg [PHYS_W*UST_CMUL_LAT-1:0] cmul_dst_pipe;
   reg [UST_ADD_LAT-1:0] cadd_vld_pipe;
   reg [UST_ADD_LAT-1:0] cadd_piv_pipe;
+  reg [UST_ADD_LAT-1:0] cadd_piv0_pipe;
   reg [PHYS_W*UST_ADD_LAT-1:0] cadd_dst_pipe;
   reg [UST_RSQRT_LAT-1:0] rsq_vld_pipe;
   reg [PHYS_W*UST_RSQRT_LAT-1:0] rsq_dst_pipe;
@@ -404,18 +407,23 @@ module ust_user_core (
   wire [PHYS_W-1:0] cmul_out_dst = cmul_dst_pipe[PHYS_W*UST_CMUL_LAT-1-:PHYS_W];
   wire cadd_wb = cadd_vld_pipe[UST_ADD_LAT-1];
   wire cadd_out_piv = cadd_piv_pipe[UST_ADD_LAT-1];
+  wire cadd_out_piv0 = cadd_piv0_pipe[UST_ADD_LAT-1];
   wire [PHYS_W-1:0] cadd_out_dst = cadd_dst_pipe[PHYS_W*UST_ADD_LAT-1-:PHYS_W];
   wire rsq_wb = rsq_vld_pipe[UST_RSQRT_LAT-1];
   wire [PHYS_W-1:0] rsq_out_dst = rsq_dst_pipe[PHYS_W*UST_RSQRT_LAT-1-:PHYS_W];
   wire log_wb = log_vld_pipe[UST_LOG2_LAT-1];
   wire [PHYS_W-1:0] log_out_dst = log_dst_pipe[PHYS_W*UST_LOG2_LAT-1-:PHYS_W];
 
-  // A later pivot at or below zero is replaced by the user's sigma^2. The first needs no check,
-  // because it is sigma^2 plus squared magnitudes, and a rounded sum of non-negative terms is
-  // never below its larger term.
+  // A later pivot at or below zero is replaced by the user's scaled sigma^2. The first needs no
+  // check, because it is sigma^2 plus squared magnitudes, and a rounded sum of non-negative terms
+  // is never below its larger term.
   wire cadd_fix = cadd_out_piv && wide_nonpos(cadd_y[W-1:0]);
   wire [CTX_W-1:0] cadd_out_ctx = cadd_out_dst[PHYS_W-1:RF_ADDR_W];
   wire [CW-1:0] cadd_wb_data = cadd_fix ? bank_sigma[CW*cadd_out_ctx+:CW] : cadd_y;
+
+  // Any pivot of the scaled R', the first included, that saturates is flagged but kept. The
+  // first pivot is the sum that lands in R00, which no other instruction writes.
+  wire cadd_sat = (cadd_out_piv || cadd_out_piv0) && (cadd_y[W-2:FW] == {UST_EXP_W{1'b1}});
 
   // A result is taken from its unit in the cycle it is written back, so that an instruction
   // waiting on it issues one cycle earlier.
@@ -526,7 +534,7 @@ module ust_user_core (
       prog_begin <= 1'b0;
     end else begin
       core_done <= 1'b0;
-      core_numeric <= cadd_wb && cadd_fix;
+      core_numeric <= cadd_wb && (cadd_fix || cadd_sat);
       case (prog_state)
         CO_WAIT: begin
           if (core_take) begin
@@ -646,6 +654,7 @@ module ust_user_core (
     cadd_a_s1 <= ins_cadd ? rf_read_a : {CW{1'b0}};
     cadd_b_s1 <= ins_cadd ? rf_read_b_signed : {CW{1'b0}};
     cadd_piv_s1 <= ins_piv;
+    cadd_piv0_s1 <= (ins_dst == RG_R00);
     cadd_dst_s1 <= ins_pd;
     rsq_a_s1 <= ins_rsq ? rf_read_a[W-1:0] : {W{1'b0}};
     rsq_dst_s1 <= ins_pd;
@@ -658,6 +667,7 @@ module ust_user_core (
 
     cmul_dst_pipe <= {cmul_dst_pipe[PHYS_W*(UST_CMUL_LAT-1)-1:0], cmul_dst_s1};
     cadd_piv_pipe <= {cadd_piv_pipe[UST_ADD_LAT-2:0], cadd_piv_s1};
+    cadd_piv0_pipe <= {cadd_piv0_pipe[UST_ADD_LAT-2:0], cadd_piv0_s1};
     cadd_dst_pipe <= {cadd_dst_pipe[PHYS_W*(UST_ADD_LAT-1)-1:0], cadd_dst_s1};
     rsq_dst_pipe <= {rsq_dst_pipe[PHYS_W*(UST_RSQRT_LAT-1)-1:0], rsq_dst_s1};
     log_dst_pipe <= {log_dst_pipe[PHYS_W*(UST_LOG2_LAT-1)-1:0], log_dst_s1};

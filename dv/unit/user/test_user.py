@@ -68,7 +68,7 @@ def cwf(bits):
 class Job:
     """Users, their context and an HV matrix rounded to the wide format."""
 
-    def __init__(self, nrx, nstr, alpha, sigma2, thr=0.0):
+    def __init__(self, nrx, nstr, alpha, sigma2, thr=0.0, p=1.0):
         self.nrx = list(nrx)
         self.nstr = list(nstr)
         self.k = len(nrx)
@@ -79,6 +79,7 @@ class Job:
         self.alpha = [wf(w(a)) for a in alpha]
         self.sigma2 = [wf(w(s)) for s in sigma2]
         self.thr = wf(w(thr))
+        self.p = wf(w(p))
         cfg = build()
         assert self.k <= cfg["k_max"] and self.l <= cfg["l_max"] and self.n <= cfg["n_max"]
         assert all(1 <= d <= min(2, n) for n, d in zip(self.nrx, self.nstr))
@@ -96,6 +97,7 @@ class Job:
         dut.ctl_job_l.value = self.l
         dut.ctl_job_n.value = self.n
         dut.ctl_job_thr.value = w(self.thr)
+        dut.ctl_job_p.value = w(self.p)
         pad = cfg["k_max"] - self.k
         dut.ctl_user_nrx.value = pack(self.nrx + [0] * pad, 3)
         dut.ctl_user_nstr.value = pack(self.nstr + [0] * pad, 2)
@@ -747,6 +749,136 @@ async def test_guard_and_convergence(dut):
         assert (expect_guard, expect_conv) == (want_guard, want_conv), "case misbuilt"
         assert got2["guard"] == want_guard, (kind, factor, threshold, got2)
         assert got2["conv"] == want_conv, (kind, factor, threshold, got2)
+
+
+WIDE_MAX = wf(0x7F7F_FFFF)
+
+
+def interference(job, hv, k):
+    """R'_k in float64."""
+    rows = slice(job.row0[k], job.row0[k] + job.nrx[k])
+    own = range(job.layer0[k], job.layer0[k] + job.nstr[k])
+    other = hv[rows, [l for l in range(job.l) if l not in own]]
+    return other @ other.conj().T + job.sigma2[k] * np.eye(job.nrx[k])
+
+
+def user_rows(job, hv, k, factor):
+    hv = hv.copy()
+    hv[job.row0[k]:job.row0[k] + job.nrx[k]] *= factor
+    return round_hv(hv)
+
+
+@cocotb.test()
+async def test_noise_range_ends(dut):
+    """A user whose noise power and rows lie at either end of the wide range. At the top R'_1
+    lies above the largest wide value, at the bottom the squares of its rows lie near the
+    smallest. T_1, D_1 and r_1 must still match float64."""
+    harness = await setup(dut, 14)
+    rng = np.random.default_rng(34)
+    for sigma2, factor, label in ((1.0e38, 2.0 ** 64, "top"), (1.5e-38, 2.0 ** -63, "bottom")):
+        job = make_job(rng, [4, 3, 2], [1, 2, 1])
+        job.sigma2[1] = wf(w(sigma2))
+        hv, _ = random_hv(rng, job)
+        hv = user_rows(job, hv, 1, factor)
+        peak = np.max(np.abs(np.diag(interference(job, hv, 1))))
+        rows = hv[job.row0[1]:job.row0[1] + job.nrx[1]]
+        if label == "top":
+            assert peak > WIDE_MAX, f"R'_1 peaks at {peak:.3g}, inside the wide range"
+        else:
+            least = np.min(np.abs(rows) ** 2)
+            assert least < 2.0 ** -126, f"the squares of the rows reach down to {least:.3g} only"
+        got, _, worst = await one_job(dut, harness, job, hv)
+        assert got["numeric"] == 0
+        dut._log.info(f"{label}: sigma^2 {job.sigma2[1]:.3g}, R'_1 diagonal up to {peak:.3g}, "
+                      f"worst {worst:.2e}")
+
+
+@cocotb.test()
+async def test_lone_user_num_range(dut):
+    """The lone single-stream user of the last pair with sigma^2 about 8.4e36 and W about 67,
+    so that its NUM = p_3 W lies above the largest wide value unless the rows are scaled."""
+    harness = await setup(dut, 15)
+    rng = np.random.default_rng(35)
+    job = make_job(rng, [2, 4], [1, 1])
+    job.sigma2[1] = wf(w(8.4e36))
+    hv, _ = random_hv(rng, job)
+    rows = slice(job.row0[1], job.row0[1] + job.nrx[1])
+    hv[rows, 0] *= 0.1 * math.sqrt(job.sigma2[1])
+    hv[rows, 1] *= math.sqrt(66.0 / 4 * job.sigma2[1])
+    gain = user_reference(job, hv)[0][1]["w"][0, 0].real - 1
+    hv[rows, 1] *= math.sqrt(66.0 / gain)
+    hv = round_hv(hv)
+    ref, _ = user_reference(job, hv)
+    low = np.linalg.cholesky(interference(job, hv, 1))
+    num = low[3, 3].real ** 2 * ref[1]["w"][0, 0].real
+    assert 60 < ref[1]["w"][0, 0].real < 75, f"W_1 is {ref[1]['w'][0, 0].real:.3g}"
+    assert num > WIDE_MAX, f"NUM is {num:.3g}, inside the wide range"
+    got, _, worst = await one_job(dut, harness, job, hv)
+    assert solo(job, got["where"], 1), f"user 1 ran at {got['where'][1]}"
+    assert got["numeric"] == 0
+    dut._log.info(f"W_1 {ref[1]['w'][0, 0].real:.4g}, NUM {num:.3g}, worst {worst:.2e}")
+
+
+def pow2_exponent(p):
+    """c = -floor(e / 2) for e the unbiased binary exponent of p."""
+    return -((math.frexp(p)[1] - 1) // 2)
+
+
+@cocotb.test()
+async def test_d_budget_scale(dut):
+    """D leaves the read port multiplied by 2^c of the budget P. With P in [1, 4) c = 0 and D
+    is held to float64. For budgets across the wide range every part must then be exactly 2^c
+    times the part read with c = 0, and T and the rates must not move."""
+    harness = await setup(dut, 16)
+    rng = np.random.default_rng(36)
+    job = make_job(rng, [2, 3, 1, 4], [2, 1, 1, 2])
+    hv, _ = random_hv(rng, job)
+    rates_base = (await one_job(dut, harness, job, hv))[0]["rates"]
+    t_base, d_base = await read_factors(dut, job)
+    misses = []
+    budgets = (2.0 ** -100, 1.5 * 2.0 ** -101, 2.0 ** 90, 2.0 ** -126, 1.75 * 2.0 ** 127)
+    for budget in budgets:
+        job.p = budget
+        job.drive(dut)
+        got = await run_iteration(dut, harness, job, hv, 1)
+        t_got, d_got = await read_factors(dut, job)
+        c = pow2_exponent(budget)
+        for layer in range(job.l):
+            for part in range(4):
+                base = d_base[layer] >> (32 * part) & 0xFFFF_FFFF
+                bits = d_got[layer] >> (32 * part) & 0xFFFF_FFFF
+                want = w(math.ldexp(wf(base), c))
+                if bits != want:
+                    misses.append(f"P {budget!r} (c {c}): D row {layer} part {part} "
+                                  f"{bits:#010x}, not {want:#010x}")
+        if t_got != t_base or got["rates"] != rates_base:
+            misses.append(f"P {budget!r}: T or the rates moved")
+    for miss in misses:
+        dut._log.error(miss)
+    assert not misses, f"{len(misses)} misses of D 2^c"
+
+
+@cocotb.test()
+async def test_numeric_saturated_pivot(dut):
+    """A pivot of the scaled R'_0 that saturates sets NUMERIC, the first pivot and a later one.
+    The other user is held to float64."""
+    harness = await setup(dut, 17)
+    for pivot, sigma2 in ((0, 2.0 ** 10), (1, 1.0)):
+        job = Job([2, 1], [1, 1], [1.0, 1.0], [sigma2, 1.0])
+        hv = np.zeros((3, 2), dtype=complex)
+        hv[0] = [0.75 + 0.25j, 0.5]
+        hv[1] = [0.5 - 0.25j, 0.5j]
+        hv[pivot, 1] = 2.0 ** 75 * (1 - 1j)
+        hv[2] = [1.0 - 0.5j, 0.5j]
+        shift = (math.frexp(sigma2)[1] - 1) // 2
+        scaled = np.diag(interference(job, hv, 0)).real * 2.0 ** (-2 * shift)
+        assert scaled[pivot] > WIDE_MAX and scaled[0 if pivot else 1] < WIDE_MAX, scaled
+        job.drive(dut)
+        ref, _ = user_reference(job, hv)
+        got = await run_iteration(dut, harness, job, hv, 1)
+        assert got["numeric"] == 1, f"saturated pivot {pivot} of R'_0 not flagged"
+        assert rate_ok(got["rates"][1], ref[1]["rate"]), (got["rates"][1], ref[1]["rate"])
+        await check_factors(dut, job, ref, skip_users=(0,))
 
 
 # Plan figures for the large build at N_k = 4, d_k = 1 and L = 16: one user every 64 cycles
