@@ -293,11 +293,13 @@ rather than for throughput. ``ust_user`` takes user k as soon as ``mac_hv_rows``
 reading them through ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*``
 and ``chol_d_*`` reads, and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``,
 ``user_converged`` and ``user_numeric``. The guard and convergence flags are zero in iteration 1,
-and convergence is never flagged with a zero threshold. A pivot of R' at or below zero is replaced
-by sigma_k^2 as it leaves the core's adder, which sets ``user_numeric``. Only the second to fourth
-pivots are tested, because the first is always positive (interface specification, "Iteration i"). T
-and D may be read from the ``user_done`` cycle on. ``ust_user`` first looks at ``mac_hv_rows`` two
-cycles after its start, by which time ``ust_mac`` has cleared the count.
+and convergence is never flagged with a zero threshold. A pivot of the scaled R' at or below zero
+is replaced by the scaled sigma_k^2 as it leaves the core's adder, and a pivot that saturates is
+kept. Either sets ``user_numeric``. Only the second to fourth pivots can be replaced, because the
+first is always positive (interface specification, "Iteration i"), but all four are tested for
+saturation. The first pivot is recognised as the sum written to register R00, which no other
+instruction writes. T and D may be read from the ``user_done`` cycle on. ``ust_user`` first looks
+at ``mac_hv_rows`` two cycles after its start, by which time ``ust_mac`` has cleared the count.
 
 A core issues at most one instruction a cycle, for one user of its group, and reads both operands
 from that user's bank of the register file in the cycle of issue. Results are forwarded from a
@@ -323,6 +325,19 @@ The HV row request on ``user_mem`` (``user_mem_req`` and ``user_mem_major``) is 
 ahead from the next row count and leaves from registers, because ``ust_mem`` decodes the row
 straight into the banks of its staging region.
 
+The power-of-two scaling of the interface specification ("Number formats") is applied at the
+unit's edges, and the cores never see an unscaled row or noise power. The shift -s_k of each user
+of the pair in the front end is registered when the pair is selected. Every row part is
+multiplied by 2^-s_k in the cycle it is captured from ``mem_user_mem_rdata`` into the row buffers
+and the own-layer entries. These data leave a register in ``ust_mem``, so the exponent add fits
+ahead of the writes. The scaled noise power sigma_k^2 2^-2s_k keeps the fraction of sigma_k^2 and
+takes the exponent 127 or 128 by the parity of its own, so it costs no adder. It starts the
+diagonal sums and is the value that replaces a non-positive pivot. On the read ports the factor
+is looked up in the request cycle and registered, 2^-s_k of the layer's user for T and 2^c of
+``ctl_job_p`` for D. The exponent add then lies between the storage's read register and
+``user_t_data`` or ``user_d_data``. No stage or cycle is added, so the pace, the tail after the
+last HV pass and the read latency are those of the unscaled design.
+
 .. list-table::
    :header-rows: 1
 
@@ -334,8 +349,8 @@ straight into the banks of its staging region.
      - ``user_t_data``: T[l, q], the entry of layer l on row row0_k + q, zero for q >= N_k
    * - D
      - ``chol_d_req``, ``chol_d_row`` (l)
-     - ``user_d_data``, 128 bits: D[l, layer0_k] in the low half and D[l, layer0_k + 1] in the
-       high half, zero where D has no entry
+     - ``user_d_data``, 128 bits: D[l, layer0_k] 2^c in the low half and D[l, layer0_k + 1] 2^c
+       in the high half, zero where D has no entry
 
 Solver and search
 -----------------

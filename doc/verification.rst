@@ -712,6 +712,20 @@ Algorithm
        interference on a user's first row flush to zero, so its second pivot is near
        -0.97 R'[1, 1] in every term order the testbench tries and with rsqrt errors up to 2 ulp)
      - ``numeric_flag``, ``top_numeric``, ``top_numeric_job``
+   * - a user whose noise power and rows lie at the top of the wide range (R'_k above the largest
+       wide value) or at its bottom, held to float64
+     - ``test_user.test_noise_range_ends``
+     - not measured
+   * - the lone single-stream user of the last pair with p_3 W_k above the largest wide value
+     - ``test_user.test_lone_user_num_range``
+     - not measured
+   * - D read by the solver multiplied by exactly 2^c of P, for P from 2^-126 to near 2^128, with
+       T and the rates unchanged
+     - ``test_user.test_d_budget_scale``
+     - not measured
+   * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``
+     - ``test_user.test_numeric_saturated_pivot``
+     - not measured
    * - first pivot of C_k for d_k = 2 without cancellation
      - ``test_user.test_aligned_rows``
      - not measured
