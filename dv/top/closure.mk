@@ -3,7 +3,9 @@ TEST_FOLDERS += $(ROOT)/build/closure/large $(ROOT)/build/closure/small
 
 CLOSURE_TARGETS := test-closure test-closure-small
 CLOSURE_SMALL_TESTS := test_numeric_pivot test_start_v_by_guard test_search_fail test_later_search_fail \
-  test_push_partial_strobes test_search_fail_after_pushed_search test_zero_channel_user test_switched_off_user
+  test_push_partial_strobes test_search_fail_after_pushed_search test_zero_channel_user test_switched_off_user \
+  test_search_fail_job_in_scaled_range test_later_search_fail_job_in_scaled_range \
+  test_pushed_search_job_in_scaled_range
 closure_empty :=
 closure_space := $(closure_empty) $(closure_empty)
 

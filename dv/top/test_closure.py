@@ -165,6 +165,13 @@ def pushed_search_fail_job(tag, base):
     return job
 
 
+# smallest ||X||_F^2 over the probes of a search, and largest as the solver holds it, times 2^2c
+def norm_span(search, budget):
+    shift = 2.0 ** (2 * um.budget_shift(budget))
+    norms = [probe.x2 for probe in search.probes]
+    return min(norms), max(norms) * shift
+
+
 def probe_margin(search, budget):
     worst = np.inf
     for probe in search.probes[1:]:
@@ -243,6 +250,27 @@ async def test_search_fail(dut):
     bench.assert_clean()
 
 
+# the job that failed its search before the solver scaled D by 2^c
+@cocotb.test()
+async def test_search_fail_job_in_scaled_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = search_fail_job(tag_of(bench, 3), bench.slot())
+    expected = bench.load(job)
+    assert expected.outcomes() == {(3, "limit", 4)}, f"model outcomes {sorted(expected.outcomes())}"
+    for i, it in enumerate(expected.iterations, 1):
+        lowest, held = norm_span(it.search, job.power)
+        bench.log.info("iteration %d: ||X||^2 at least 2^%.1f, held at most %.3g of the largest wide value", i,
+                       np.log2(lowest), held / bf.WIDE_MAX)
+        assert lowest > 2.0**136 and held < 2.0**-12 * bf.WIDE_MAX
+        assert all(probe.cause == "" for probe in it.search.probes)
+    assert expected.status == um.ST_OK and expected.n == 3, f"model status {expected.status:#x}"
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
 @cocotb.test()
 async def test_later_search_fail(dut):
     bench = await Bench.create(dut)
@@ -264,6 +292,28 @@ async def test_later_search_fail(dut):
     assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
     assert expected.n == 3 and expected.mu == 0.0 and expected.emit == 3
 
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# the job whose third search failed before the solver scaled D by 2^c
+@cocotb.test()
+async def test_later_search_fail_job_in_scaled_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = later_search_fail_job(tag_of(bench, 5), bench.slot())
+    expected = bench.load(job)
+    assert expected.outcomes() == {(4, "limit", 5)}, f"model outcomes {sorted(expected.outcomes())}"
+    for i, it in enumerate(expected.iterations, 1):
+        lowest, held = norm_span(it.search, job.power)
+        bench.log.info("iteration %d: ||X||^2 2^%.2f, held %.3g of the largest wide value", i, np.log2(lowest),
+                       held / bf.WIDE_MAX)
+        assert it.search.mu == 0.0 and held < 2.0**-30 * bf.WIDE_MAX
+        assert i < 3 or lowest > 1.05 * bf.WIDE_MAX, f"iteration {i}: ||X||^2 inside the wide range"
+    assert expected.status == um.ST_OK and expected.n == 4 and expected.mu == 0.0, (
+        f"model status {expected.status:#x}")
     bench.ram.written.clear()
     pushed = await bench.push_all([job])
     report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
@@ -298,6 +348,29 @@ async def test_search_fail_after_pushed_search(dut):
     assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
     assert expected.n == 2 and expected.emit == 2 and expected.mu == first.mu
 
+    bench.ram.written.clear()
+    pushed = await bench.push_all([job])
+    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# The job whose second search failed before the solver scaled D by 2^c. The guard of iterations
+# 2 and 3 is open, so the block may also stop there.
+@cocotb.test()
+async def test_pushed_search_job_in_scaled_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = pushed_search_fail_job(tag_of(bench, 7), bench.slot())
+    expected = bench.load(job)
+    assert (4, "limit", 5) in expected.outcomes(), f"model outcomes {sorted(expected.outcomes())}"
+    assert all(kind != "search_fail" for _, kind, _ in expected.outcomes())
+    for i, it in enumerate(expected.iterations, 1):
+        lowest, held = norm_span(it.search, job.power)
+        bench.log.info("iteration %d: mu %.4g, ||X||^2 at least 2^%.1f, held at most %.3g of the largest wide "
+                       "value", i, it.search.mu, np.log2(lowest), held / bf.WIDE_MAX)
+        assert it.search.mu > 0.0 and lowest > 2.0**130 and held < 2.0**-50 * bf.WIDE_MAX
+        assert all(probe.cause != "saturation" for probe in it.search.probes)
+    assert expected.status == um.ST_OK and expected.n == 4, f"model status {expected.status:#x}"
     bench.ram.written.clear()
     pushed = await bench.push_all([job])
     report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))

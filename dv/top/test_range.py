@@ -70,6 +70,38 @@ def check_held(bench, job, expected):
         assert inside, f"{name} of the model's run leaves the wide range"
 
 
+# The same, for the values as the block holds them: user k's rows of HV times 2^-s_k, its R'_k
+# times 2^-2s_k and X times 2^c.
+def check_held_scaled(bench, job, expected):
+    found = {}
+
+    def note(name, x):
+        parts = parts_of(x)
+        parts = parts[parts > 0.0]
+        if parts.size:
+            low, high = found.get(name, (np.inf, 0.0))
+            found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
+
+    rows, _ = um.user_slices(job.users)
+    shifts = [2.0 ** -um.noise_shift(sigma2) for sigma2 in job.sigma2]
+    budget = 2.0 ** um.budget_shift(job.power)
+    for v, it in zip(expected.v_history, expected.iterations):
+        fac = it.factors
+        hv = job.h @ v
+        for rk, shift, low in zip(rows, shifts, fac.low):
+            note("HV", hv[rk, :] * shift)
+            note("R'", low @ low.conj().T * shift**2)
+        note("G", fac.g)
+        note("B", fac.b)
+        for probe in it.search.probes:
+            if probe.x is not None:
+                note("X", probe.x * budget)
+    for name, (low, high) in found.items():
+        bench.log.info("held parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
+        inside = high < HELD_CEILING and (name == "X" or low >= bf.MIN_NORMAL)
+        assert inside, f"{name} as held in the model's run leaves the wide range"
+
+
 def start_power(job):
     if job.warm:
         return um.power(job.v_warm)
@@ -236,16 +268,50 @@ async def test_two_pass_start_emitted_by_search_fail(dut):
     bench.assert_clean()
 
 
+# channel at 2^-40, P = 2^80
+def norm_above_range_job(tag, base):
+    rng = np.random.default_rng(1)
+    h, sigma2, alpha = scaled_channel(rng, 6, USERS, -40, 5.0, 2.0**80)
+    return uj.Job(m=6, users=USERS, alpha=alpha, sigma2=sigma2, power=2.0**80, h=h, iters=2, rounds=3, tag=tag,
+                  base=base)
+
+
+# smallest ||X||_F^2 over the probes of iteration 1, and largest as the solver holds it, times 2^2c
+def norm_span(job, expected):
+    norms = [probe.x2 for probe in expected.iterations[0].search.probes]
+    return min(norms), max(norms) * 2.0 ** (2 * um.budget_shift(job.power))
+
+
+# With D scaled by 2^c the jobs that failed their search complete. The held ||X||_F^2 stays far
+# below the largest wide value while the unscaled one lies above it at every probe.
+@cocotb.test()
+async def test_norm_above_range_in_scaled_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [norm_above_range_job(tag_of(bench, 5), bench.slot()),
+            huge_budget_job(1, tag_of(bench, 4), bench.slot(), 1.0)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp, floor in zip(jobs, expected, (2.0**140, 2.0**160)):
+        lowest, held = norm_span(job, exp)
+        bench.log.info("tag %#06x: factor 2^%.1f, ||X||^2 at least 2^%.1f, held at most %.3g of the largest wide "
+                       "value, WSR %s, mu %.4g", job.tag, factor_exponent(job), np.log2(lowest),
+                       held / bf.WIDE_MAX, ["%.4g" % w for w in exp.wsr_all], exp.mu)
+        assert lowest > floor and held < 2.0**-20 * bf.WIDE_MAX
+        assert exp.outcomes() == {(2, "limit", 3)}, f"model outcomes {sorted(exp.outcomes())}"
+        assert exp.status == um.ST_OK and exp.n == 2 and exp.mu > 0.0, f"model status {exp.status:#x}"
+        check_held_scaled(bench, job, exp)
+    assert -126 <= factor_exponent(jobs[0]) < 128 and not -126 <= factor_exponent(jobs[1]) < 128
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * 2))
+    bench.assert_clean()
+
+
 # A channel at 2^-40 with P = 2^80 keeps the factor near 2^78, inside the wide range, but puts
 # ||X||_F^2 near 2^156 at every probe, above the largest wide value: SEARCH_FAIL, V_1 emitted.
 @cocotb.test()
 async def test_norm_above_range_search_fail(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    rng = np.random.default_rng(1)
-    h, sigma2, alpha = scaled_channel(rng, 6, USERS, -40, 5.0, 2.0**80)
-    job = uj.Job(m=6, users=USERS, alpha=alpha, sigma2=sigma2, power=2.0**80, h=h, iters=2, rounds=3,
-                 tag=tag_of(bench, 5), base=bench.slot())
+    job = norm_above_range_job(tag_of(bench, 5), bench.slot())
     expected = bench.load(job)
     probes = expected.iterations[0].search.probes
     lowest = min(probe.x2 for probe in probes)
