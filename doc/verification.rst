@@ -700,10 +700,13 @@ Algorithm
      - not measured
    * - scale factor outside the wide range, applied in two passes: a warm V near 2^120 against
        P = 2^-100 (factor near 2^-171), and a matched filter of rows near 2^-110 against P = 2^100
-       (factor near 2^158) with the weights raised by 2^90 so that the search runs. With weights
-       near one every probe of that job saturates and the scaled V_1 is emitted with
-       ``SEARCH_FAIL``.
-     - ``test_range.test_two_pass_scale``, ``test_range.test_two_pass_start_emitted_by_search_fail``
+       (factor near 2^158) with the weights raised by 2^90. With weights near one the second job's
+       ||X||_F^2 is near 2^196 at every probe, but the solver holds it times 2^2c = 2^-100, below
+       2^-20 of the largest wide value, so the search runs and the job completes with n = 2 and
+       mu > 0. ``test_two_pass_start_emitted_by_search_fail`` still expects ``SEARCH_FAIL`` on
+       that job and fails at its check of the model's outcome (see the search failure below).
+     - ``test_range.test_two_pass_scale``, ``test_range.test_norm_above_range_in_scaled_range``,
+       ``test_range.test_two_pass_start_emitted_by_search_fail`` (fails)
      - not measured
    * - HV, G, Gram and VX products over chosen sizes from the smallest to the build's full size,
        and random ops on random sizes
@@ -840,9 +843,13 @@ Algorithm
        2^80), the tangent bound and every probe of the bracket held at the extended range
      - ``test_range.test_search_norm_below_range`` (three seeds, 5 to 20 dB)
      - not measured
-   * - ||X||_F^2 above the largest wide value at every probe, with the scale factor inside the
-       wide range (channel at 2^-40, P = 2^80), ``SEARCH_FAIL`` and V_1 emitted
-     - ``test_range.test_norm_above_range_search_fail``
+   * - ||X||_F^2 above the largest wide value at every probe (near 2^156), with the scale factor
+       inside the wide range (channel at 2^-40, P = 2^80). The solver holds it times 2^-80, so
+       the job completes with n = 2 and mu > 0, and HV, R'_k and X as held stay inside the wide
+       range. ``test_norm_above_range_search_fail`` still expects ``SEARCH_FAIL`` and V_1 on that
+       job and fails at its check of the model's outcome.
+     - ``test_range.test_norm_above_range_in_scaled_range`` (with the two-pass job above, both
+       builds), ``test_range.test_norm_above_range_search_fail`` (fails)
      - not measured
    * - X of the solver near 2^-120, where its smaller parts flush unless D is scaled by 2^c: an
        ordinary job of two users (one and two streams, alpha 1.289 and 3.193, sigma^2 1.727e-5
@@ -868,14 +875,23 @@ Algorithm
    * - final probe skipped when the bracket has moved
      - ``test_pwr.test_active``
      - ``search_final_skipped``
-   * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted
-     - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1, ||X||_F^2
-       saturates at every probe, mu_hi included), ``test_closure.test_later_search_fail``
-       (iteration 3 of 4, V_3 emitted with the mu of iteration 2, below),
-       ``test_closure.test_search_fail_after_pushed_search`` (iteration 2 of 4 after a search
-       pushed up by saturated probes, V_2 emitted with the mu of iteration 1, below, large build
-       only)
+   * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted. The
+       three top-level cases below were built on norms that saturated before D was scaled by
+       2^c. Their jobs now complete, and each test fails at its check of the model's outcome.
+       No job that reaches these cases under the scaled rule has been found.
+     - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1, fails),
+       ``test_closure.test_later_search_fail`` (iteration 3 of 4, fails),
+       ``test_closure.test_search_fail_after_pushed_search`` (iteration 2 of 4 after a pushed
+       search, fails)
      - ``search_fail_flag``, ``top_search_fail``, ``top_search_fail_job``
+   * - the jobs of those three cases, whose ||X||_F^2 lies above the largest wide value at every
+       probe (from 2^144 to 2^152, 2^128.2 to 2^128.4 in iterations 3 and 4, and 2^131 to 2^150)
+       and is held times 2^2c far below it. They complete with n = 3, n = 4 with mu = 0, and
+       n = 4 with mu near 1.6e-19, and ``SEARCH_FAIL`` is compared exactly.
+     - ``test_closure.test_search_fail_job_in_scaled_range``,
+       ``test_closure.test_later_search_fail_job_in_scaled_range``,
+       ``test_closure.test_pushed_search_job_in_scaled_range`` (both builds)
+     - not measured
    * - A near both ends of the wide range (2^-70 and 2^70 scale, diagonals near 2^126), where
        the products conj(a_ki) a_kj leave the wide range, and the infeasibility rule when such a
        product overflows but pivots pass and norms are finite
@@ -914,33 +930,32 @@ Algorithm
 In exact arithmetic the probe at the initial mu_hi always passes. When probe 0 is feasible, p,
 ||Y||_F^2, ||X||_F^2 and the ratio of each pivot to its diagonal all move the safe way as mu
 grows. When it is not, mu_hi >= ||D||_F^2 / (4P) keeps ||Y||_F^2 at or below 4P, and
-mu_hi >= 2^-13 of the largest diagonal of B keeps every pivot above its limit. ``SEARCH_FAIL``
-therefore needs the ends of the wide range: ||X||_F^2 (or, with P near 2^126, ||Y||_F^2 or p)
-saturating at mu_hi, or mu_hi flushing to zero. At a fixed shape and SNR, ||X||_F^2 scales as
-P^2 / alpha, so one weight scale sets where saturation begins. A job that fails in a later
-iteration needs ||X||_F^2 at that iteration's mu_hi to exceed that of the last probe of every
-earlier iteration. Two top-level jobs reach it.
+mu_hi >= 2^-13 of the largest diagonal of B keeps every pivot above its limit. The solver holds
+the norms times 2^2c, where P 2^2c = P' lies in [1, 4). At mu_hi the held ||Y||_F^2 is then at
+most 4P', and the held ||X||_F^2 at most P' / lambda_min, with lambda_min the smallest
+eigenvalue of B over the present layers. The bound is approached only when D lies along the
+eigenvector of lambda_min and ||D||_F^2 is near 4P lambda_min. A present layer has a diagonal of
+B of at least 2^-126, so a job of one present layer cannot saturate at mu_hi. ``SEARCH_FAIL``
+by saturation therefore needs lambda_min below P' 2^-128 while every present diagonal stays at
+or above 2^-126, or mu_hi flushing to zero. A diagonal of B above the largest wide value makes
+every probe fail its pivot test instead, which gives the same outcome and status bits without a
+saturated norm.
 
-``test_later_search_fail`` has a budget that mu = 0 meets. One user starts from a warm V far
-below P, and each iteration adds about 2 to its SINR and about 20% to ||X_0||_F^2, while p(0)
-stays below 1% of P. With alpha = 2^-64.7 the probes of iterations 1 and 2 stay below 0.91 of the
-largest wide value and every probe of iteration 3 lies above 1.10 of it. The record then holds
-n = 3, mu = 0 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_3 is emitted.
-
-In ``test_search_fail_after_pushed_search`` the constraint is active from the start. Two
-single-stream users at 30 dB and 20 dB apart start from the matched filter, with P = 2^80 and
-weights near 2^17. Probe 0 of iteration 1 saturates with p(0) = 12 P, and 16 saturated probes
-at which p is below P/2 push mu up to 3.6e-17, where ||X||_F^2 falls below the largest wide
-value. At mu_hi of that iteration ||X||_F^2 is 0.67 of the largest wide value. V_2 switches the
-weak user off, so W_k of the strong user rises from about 2,100 to 8,500, while its eigenvalue of
-B stays above mu_hi. Its term of ||X||_F^2 at mu_hi rises with it, and every probe of iteration
-2 saturates, the lowest at 1.47 of the largest wide value. The record then holds n = 2, the mu of
-iteration 1 and the status bits ``SEARCH_FAIL`` and ``MU0_INFEASIBLE``, and V_2 is emitted. In
-both jobs ||X||_F^2 at mu_hi grows because the SINR of a user grows from one iteration to the
-next. A model search over 3,000 small shapes (M = 4 to 8, two or three users, 10 to 30 dB,
-spreads of 0 to 30 dB, both starts, I = 4), each at up to three weight scales, found 73 shapes
-whose search fails in iteration 2 after a pushed search, 52 at 30 dB, 19 at 25 dB, 2 at 20 dB
-and none at 10 or 15 dB.
+The cases of ``test_search_fail``, ``test_later_search_fail`` and
+``test_search_fail_after_pushed_search``, and the two jobs of ``test_range`` that expect
+``SEARCH_FAIL``, were built on the unscaled norms. Their jobs no longer fail a search. Two attempts
+to move ``search_fail_job`` back into its case were made in the model. Lowering the weights by
+2^-60 to 2^-98 at SNRs of -20 to 15 dB lowers B with them, and the held ||X||_F^2 reached at most
+0.09 of the largest wide value at the lowest probe before a layer of B fell below 2^-126 and became
+absent. A random search over 3,400 jobs of the same shape with the two rows of user 0 nearly
+parallel (weights, SNRs, user gain, row spread and P' drawn) found every probe saturated only in
+two jobs whose one present diagonal of B lay near 2^-126 with its absent decision open. Of the jobs
+that kept every layer present with no open decision, none had more than 46% of its probes
+saturated, and probe 0 failed its pivot test in the best of them. ``test_later_search_fail`` has
+one user, so the bound above rules its case out. The five tests are kept unchanged and fail at
+their check of the model's outcome. Their jobs run as ordinary jobs in the three tests of
+``test_closure`` whose names end in ``_in_scaled_range`` and in
+``test_range.test_norm_above_range_in_scaled_range``.
 
 Performance
 ~~~~~~~~~~~
