@@ -39,7 +39,8 @@ def largest_part(x):
     return float(np.max(parts)) if parts.size else 0.0
 
 
-# smallest nonzero and largest part of HV, R'_k, G, B and X, over every iteration of the model's run
+# smallest nonzero and largest part of HV, of each user's rows of HV and R'_k as the user unit holds
+# them, of G, B and of X as the solver holds it, over every iteration of the model's run
 def held_values(job, expected):
     found = {}
 
@@ -50,23 +51,28 @@ def held_values(job, expected):
             low, high = found.get(name, (np.inf, 0.0))
             found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
 
+    rows, _ = um.user_slices(job.users)
+    shifts = [um.noise_shift(s) for s in job.sigma2]
+    solver = 2.0 ** um.budget_shift(job.power)
     for v, it in zip(expected.v_history, expected.iterations):
         fac = it.factors
-        note("HV", job.h @ v)
-        for low in fac.low:
-            note("R'", low @ low.conj().T)
+        hv = job.h @ v
+        note("HV", hv)
+        for rk, shift, low in zip(rows, shifts, fac.low):
+            note("HV 2^-s", hv[rk, :] * 2.0**-shift)
+            note("R' 2^-2s", (low @ low.conj().T) * 2.0 ** (-2 * shift))
         note("G", fac.g)
         note("B", fac.b)
         for probe in it.search.probes:
             if probe.x is not None:
-                note("X", probe.x)
+                note("X 2^c", probe.x * solver)
     return found
 
 
 def check_held(bench, job, expected):
     for name, (low, high) in held_values(job, expected).items():
         bench.log.info("parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
-        inside = high < HELD_CEILING and (name == "X" or low >= bf.MIN_NORMAL)
+        inside = high < HELD_CEILING and (name.startswith("X") or low >= bf.MIN_NORMAL)
         assert inside, f"{name} of the model's run leaves the wide range"
 
 
