@@ -643,6 +643,10 @@ value, scaled or not, leaves the wide range.
   by 2^c, and the scale check of step 7 removes the factor. With p the power of that V, the
   factor is sqrt(P / p) when mu > 0. When mu = 0 it is 2^-c if p <= P 2^2c and sqrt(P / p)
   otherwise, and the pass runs whenever c is not zero or p > P 2^2c.
+- A search that ends at mu = 0 with 0 < p(0) < 2^-64 P would leave X far below the scale that c
+  gives it. Probe 0 then runs once more with c replaced by c_0 = -floor(e_0 / 2), for e_0 the
+  unbiased exponent of p(0), so that p(0) 2^2c_0 lies in [1, 4). The search ends with mu = 0 and
+  the X of that run, and the scale check of step 7 uses c_0 in place of c.
 
 Algorithm
 ---------
@@ -715,7 +719,8 @@ only and the smallest diagonal of B is taken over the present rows. A single-str
 layer is absent gets a zero column of V = G^H X. When every layer is absent, p(0) = 0, so probe 0
 is feasible, mu = 0 and no rounds run.
 
-1. Probe 0 runs at mu = 0. When it is feasible and p(0) <= P, mu = 0 and the search ends.
+1. Probe 0 runs at mu = 0. When it is feasible and p(0) <= P, mu = 0 and the search ends, after
+   a second run of probe 0 when 0 < p(0) < 2^-64 P (Number formats).
 2. Otherwise the bracket is set. The upper bound is mu_hi = ||D||_F^2 / (4P), lowered to
    tr(B) (sqrt(p(0)/P) - 1) when probe 0 was feasible and that is smaller. When probe 0 was
    infeasible, mu_hi is raised to 2^-13 of the largest diagonal element of B if that is larger,
