@@ -124,8 +124,8 @@ def guard_job(tag, base, build):
     return uj.Job(**{**settled.__dict__, "iters": 2, "rounds": 1, "warm": True, "v_warm": v})
 
 
-# Tiny weights and P = 2^40 put ||X||_F^2 near 16 P^2 / ||D||_F^2 = 2^145 at every probe,
-# mu_hi included, so every probe saturates and the search of iteration 1 fails.
+# Tiny weights and P = 2^40 put ||X||_F^2 near 16 P^2 / ||D||_F^2 = 2^145 at every probe, mu_hi
+# included. The solver holds it times 2^-80, inside the wide range, so the job completes.
 def search_fail_job(tag, base):
     rng = np.random.default_rng(22)
     job = uj.random_job(rng, 8, [(2, 2), (1, 1)], snr_db=15.0, power=2.0**40, iters=3, rounds=4, tag=tag, base=base)
@@ -133,36 +133,77 @@ def search_fail_job(tag, base):
     return job
 
 
-# One user at 30 dB and a warm V_1 far below P = 2^40, with an SINR of 3. p(0) stays below 1% of
-# P, so mu = 0, and each iteration raises the power of V and ||X_0||_F^2 by about 20% or more. With
-# alpha = 2^-64.7 the probes of iterations 1 and 2 stay below 0.91 of the largest wide value and
-# every probe of iteration 3, mu_hi included, lies above 1.10 of it, so the search of iteration 3
-# fails and V_3 is emitted.
-def later_search_fail_job(tag, base, m=8):
+# One user at 30 dB with a warm V far below P and the given SINR
+def single_user_job(tag, base, power, alpha, sinr, m=8):
     rng = np.random.default_rng(31)
     h = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (1, m))), 1, m)
     gain = float(np.sum(np.abs(h) ** 2))
-    power = 2.0**40
     sigma2 = wide(power * 2.0**-10 * gain)
-    v = np.conj(h.T) * np.sqrt(3.0 * sigma2) / gain
+    v = np.conj(h.T) * np.sqrt(sinr * sigma2) / gain
     v = bf.image_matrix(bf.matrix_image(v.T), 1, m).T
-    return uj.Job(m=m, users=[(1, 1)], alpha=[wide(2.0**-64.7)], sigma2=[sigma2], power=power, h=h, iters=4,
+    return uj.Job(m=m, users=[(1, 1)], alpha=[wide(alpha)], sigma2=[sigma2], power=power, h=h, iters=4,
                   rounds=6, warm=True, v_warm=v, tag=tag, base=base)
 
 
-# Two single-stream users at 30 dB, 20 dB apart, from a matched-filter start, with P = 2^80 and
-# weights near 2^17. Probe 0 of iteration 1 gives p(0) = 12 P, and saturated probes at which p
-# is already below P push the search up to where ||X||_F^2 falls below the largest wide value.
-# V_2 switches the weak user off, and W_k of the strong user rises from about 2,100 to 8,500.
-# Its eigenvalue of B stays above mu_hi, and its term of ||X||_F^2 at mu_hi rises from 0.62 to
-# 1.47 of the largest wide value. Every probe of iteration 2 saturates, the search fails and
-# V_2 is emitted with the mu of iteration 1.
-def pushed_search_fail_job(tag, base):
+# P = 2^40 and an SINR of 3. p(0) stays below 1% of P, so mu = 0, and from iteration 3 every probe
+# has ||X||_F^2 above the largest wide value, which the solver holds times 2^-40.
+def later_search_fail_job(tag, base):
+    return single_user_job(tag, base, 2.0**40, 2.0**-64.7, 3.0)
+
+
+# Two single-stream users at 30 dB, 20 dB apart, from a matched-filter start
+def two_user_job(tag, base, power):
     rng = np.random.default_rng(3)
-    job = uj.random_job(rng, 7, [(2, 1), (1, 1)], snr_db=30.0, spread_db=20.0, power=2.0**80, iters=4, rounds=8,
-                        tag=tag, base=base)
+    return uj.random_job(rng, 7, [(2, 1), (1, 1)], snr_db=30.0, spread_db=20.0, power=power, iters=4, rounds=8,
+                         tag=tag, base=base)
+
+
+# P = 2^80 and weights near 2^17 put ||X||_F^2 above the largest wide value at every probe, where
+# the solver holds it times 2^-80, and mu > 0 in every iteration.
+def pushed_search_fail_job(tag, base):
+    job = two_user_job(tag, base, 2.0**80)
     job.alpha = [wide(a * 2.0**16.93) for a in job.alpha]
     return job
+
+
+# A saturated element of B is carried into A at every mu, so every probe of a search on it is
+# infeasible and the search fails. B = G G^H grows with the weights and with the rates, and the
+# jobs below place its largest diagonal above the largest wide value in the iteration at which
+# the search must fail.
+
+# The job of search_fail_job at P = 1, which keeps its SNR, with the weights raised by 2^121. The
+# largest diagonal of B is near 1.5 of the largest wide value in iteration 1, so the start V is
+# emitted.
+def saturated_start_job(tag, base):
+    rng = np.random.default_rng(22)
+    job = uj.random_job(rng, 8, [(2, 2), (1, 1)], snr_db=15.0, iters=3, rounds=4, tag=tag, base=base)
+    job.alpha = [wide(a * 2.0**121) for a in job.alpha]
+    return job
+
+
+# With mu = 0 the SINR s of the single user becomes s + 2 + 1/s in the next iteration, and its
+# diagonal of B goes as s / (1 + s). The warm SINR of 1 gives 1, 4 and 6.25 in iterations 1 to 3,
+# the largest rise of B from iteration 2 to 3 (7.8%) that this job allows, and alpha = 2^118.27
+# centers it on the largest wide value. B is near 0.96 of that value in iteration 2 and 1.04 in
+# iteration 3, so the search of iteration 3 fails and V_3 is emitted with mu = 0.
+def later_saturated_job(tag, base):
+    return single_user_job(tag, base, 1.0, 2.0**118.27, 1.0)
+
+
+# The users of pushed_search_fail_job at P = 1, with the weak user's weight raised by 2^8 over the
+# other's and both by 2^113.9. Iteration 1 ends at mu > 0, with the strong user's diagonal of B
+# largest at 0.75 of the largest wide value. V_2 raises the weak user's diagonal from 0.0015 to
+# 1.36 of that value, so the search of iteration 2 fails and V_2 is emitted with the mu of
+# iteration 1.
+def saturated_after_search_job(tag, base):
+    job = two_user_job(tag, base, 1.0)
+    job.alpha = [wide(job.alpha[0] * 2.0**113.9), wide(job.alpha[1] * 2.0**121.9)]
+    return job
+
+
+# largest diagonal of B in float64 from the stored G, in units of the largest wide value
+def gram_peak(it):
+    return float(np.max(np.sum(np.abs(it.factors.g) ** 2, axis=1))) / bf.WIDE_MAX
 
 
 # smallest ||X||_F^2 over the probes of a search, and largest as the solver holds it, times 2^2c
@@ -235,13 +276,15 @@ async def test_start_v_by_guard(dut):
 async def test_search_fail(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    job = search_fail_job(tag_of(bench, 3), bench.slot())
+    job = saturated_start_job(tag_of(bench, 3), bench.slot())
     expected = bench.load(job)
     search = expected.iterations[0].search
     assert expected.outcomes() == {(1, "search_fail", 1)}, f"model outcomes {sorted(expected.outcomes())}"
-    lowest = min(probe.x2 for probe in search.probes)
-    assert all(probe.cause == "saturation" for probe in search.probes)
-    assert lowest > 2.0**136, f"||X||^2 of a probe only {lowest:.3g}"
+    peak = gram_peak(expected.iterations[0])
+    bench.log.info("iteration 1: largest diagonal of B %.3f of the largest wide value, %d probes", peak,
+                   len(search.probes))
+    assert peak > 1.25, "B of iteration 1 not clearly saturated"
+    assert not any(probe.feasible for probe in search.probes)
     want = um.BIT_SEARCH_FAIL | um.BIT_START_V | um.BIT_MU0_INFEASIBLE
     assert expected.status & want == want, f"model status {expected.status:#x}"
     bench.ram.written.clear()
@@ -275,19 +318,20 @@ async def test_search_fail_job_in_scaled_range(dut):
 async def test_later_search_fail(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    job = later_search_fail_job(tag_of(bench, 5), bench.slot())
+    job = later_saturated_job(tag_of(bench, 5), bench.slot())
     expected = bench.load(job)
     assert expected.outcomes() == {(3, "search_fail", 3)}, f"model outcomes {sorted(expected.outcomes())}"
 
-    # distance of every probe from saturation
+    # distance of B from saturation
     for i, it in enumerate(expected.iterations[:3], 1):
-        ratios = [probe.x2 / bf.WIDE_MAX for probe in it.search.probes]
-        bench.log.info("iteration %d: %d probes, ||X||^2 from %.3f to %.3f of the largest wide value",
-                       i, len(ratios), min(ratios), max(ratios))
+        peak = gram_peak(it)
+        bench.log.info("iteration %d: %d probes, largest diagonal of B %.4f of the largest wide value", i,
+                       len(it.search.probes), peak)
         if i < 3:
-            assert it.search.mu == 0.0 and max(ratios) < 0.95, f"iteration {i} near saturation"
+            assert it.search.mu == 0.0 and peak < 0.97, f"iteration {i} near saturation"
+            assert all(probe.cause != "saturation" for probe in it.search.probes)
         else:
-            assert min(ratios) > 1.05 and all(probe.cause == "saturation" for probe in it.search.probes)
+            assert peak > 1.03 and not any(probe.feasible for probe in it.search.probes)
     want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE
     assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
     assert expected.n == 3 and expected.mu == 0.0 and expected.emit == 3
@@ -324,26 +368,25 @@ async def test_later_search_fail_job_in_scaled_range(dut):
 async def test_search_fail_after_pushed_search(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    job = pushed_search_fail_job(tag_of(bench, 7), bench.slot())
+    job = saturated_after_search_job(tag_of(bench, 7), bench.slot())
     expected = bench.load(job)
     assert expected.outcomes() == {(2, "search_fail", 2)}, f"model outcomes {sorted(expected.outcomes())}"
     first, second = (it.search for it in expected.iterations[:2])
 
-    # saturation, not the budget, sets the multiplier of iteration 1
-    pushed = [probe for probe in first.probes
-              if probe.cause == "saturation" and probe.y2 - probe.mu * probe.x2 < 0.5 * job.power]
-    assert first.probes[0].cause == "saturation" and first.mu > 0.0 and pushed, "iteration 1 not pushed up"
+    # the budget sets the multiplier of iteration 1, on a B below the wide range's top
+    peak = gram_peak(expected.iterations[0])
     factors = expected.iterations[0].factors
     top = um.probe(factors.b, factors.d, first.mu_hi, job.power)
-    bench.log.info("iteration 1: mu %.4g, %d saturated probes with p below P / 2, ||X||^2 at mu_hi %.3f of the "
-                   "largest wide value", first.mu, len(pushed), top.x2 / bf.WIDE_MAX)
-    assert top.feasible and top.x2 < 0.8 * bf.WIDE_MAX, "the search of iteration 1 is near failing"
+    bench.log.info("iteration 1: mu %.4g, %d probes, largest diagonal of B %.4f of the largest wide value", first.mu,
+                   len(first.probes), peak)
+    assert first.mu > 0.0 and not first.mu0_infeasible and peak < 0.8, "iteration 1 not in the case"
+    assert top.feasible and all(probe.cause != "saturation" for probe in first.probes)
 
-    # every probe of iteration 2 saturates
-    lowest = min(probe.x2 for probe in second.probes) / bf.WIDE_MAX
-    bench.log.info("iteration 2: %d probes, ||X||^2 at least %.3f of the largest wide value", len(second.probes),
-                   lowest)
-    assert second.fail and all(probe.cause == "saturation" for probe in second.probes) and lowest > 1.25
+    # B of iteration 2 saturates, so no probe is feasible
+    peak = gram_peak(expected.iterations[1])
+    bench.log.info("iteration 2: %d probes, largest diagonal of B %.4f of the largest wide value", len(second.probes),
+                   peak)
+    assert second.fail and not any(probe.feasible for probe in second.probes) and peak > 1.25
     want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE
     assert expected.status == um.ST_OK | want, f"model status {expected.status:#x}"
     assert expected.n == 2 and expected.emit == 2 and expected.mu == first.mu

@@ -69,43 +69,13 @@ def held_values(job, expected):
     return found
 
 
-def check_held(bench, job, expected):
+def check_held(bench, job, expected, skip=()):
     for name, (low, high) in held_values(job, expected).items():
+        if name in skip:
+            continue
         bench.log.info("parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
         inside = high < HELD_CEILING and (name.startswith("X") or low >= bf.MIN_NORMAL)
         assert inside, f"{name} of the model's run leaves the wide range"
-
-
-# The same, for the values as the block holds them: user k's rows of HV times 2^-s_k, its R'_k
-# times 2^-2s_k and X times 2^c.
-def check_held_scaled(bench, job, expected):
-    found = {}
-
-    def note(name, x):
-        parts = parts_of(x)
-        parts = parts[parts > 0.0]
-        if parts.size:
-            low, high = found.get(name, (np.inf, 0.0))
-            found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
-
-    rows, _ = um.user_slices(job.users)
-    shifts = [2.0 ** -um.noise_shift(sigma2) for sigma2 in job.sigma2]
-    budget = 2.0 ** um.budget_shift(job.power)
-    for v, it in zip(expected.v_history, expected.iterations):
-        fac = it.factors
-        hv = job.h @ v
-        for rk, shift, low in zip(rows, shifts, fac.low):
-            note("HV", hv[rk, :] * shift)
-            note("R'", low @ low.conj().T * shift**2)
-        note("G", fac.g)
-        note("B", fac.b)
-        for probe in it.search.probes:
-            if probe.x is not None:
-                note("X", probe.x * budget)
-    for name, (low, high) in found.items():
-        bench.log.info("held parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
-        inside = high < HELD_CEILING and (name == "X" or low >= bf.MIN_NORMAL)
-        assert inside, f"{name} as held in the model's run leaves the wide range"
 
 
 def start_power(job):
@@ -216,9 +186,9 @@ async def test_start_power_above_range(dut):
 # rows near 2^-110 against P = 2^100 gives one near 2^158. There ||X||_F^2 goes as P^2 / (SNR alpha),
 # and with sigma^2 at or above 2^-126 it lies above the wide range for weights near one, so the
 # weights are raised by 2^90 to let the search run.
-def tiny_budget_job(seed, tag, base):
+def tiny_budget_job(seed, tag, base, alpha_scale=1.0):
     rng = np.random.default_rng(seed)
-    h, sigma2, alpha = scaled_channel(rng, 6, USERS, 0, 5.0, 2.0**-100)
+    h, sigma2, alpha = scaled_channel(rng, 6, USERS, 0, 5.0, 2.0**-100, alpha_scale)
     v = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (2, 6)) * 2.0**119), 2, 6).T
     return uj.Job(m=6, users=USERS, alpha=alpha, sigma2=sigma2, power=2.0**-100, h=h, iters=2, rounds=3,
                   warm=True, v_warm=v, tag=tag, base=base)
@@ -253,23 +223,26 @@ async def test_two_pass_scale(dut):
     bench.assert_clean()
 
 
-# With weights near one the factor near 2^158 still scales V_1 to P, and every probe of
-# iteration 1 has ||X||_F^2 near 2^196, so the search fails and the two-pass V_1 is emitted.
+# The warm V of tiny_budget_job with the weights raised by 2^25. The factor near 2^-171 still
+# scales V_1 to P, and B, which goes as alpha SNR / P, has its largest diagonal near 1.9 of the
+# largest wide value in iteration 1. A saturated B makes every probe infeasible, so the search
+# fails and the two-pass V_1 is emitted.
 @cocotb.test()
 async def test_two_pass_start_emitted_by_search_fail(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    job = huge_budget_job(1, tag_of(bench, 4), bench.slot(), 1.0)
+    job = tiny_budget_job(0, tag_of(bench, 4), bench.slot(), 2.0**25)
     expected = bench.load(job)
     probes = expected.iterations[0].search.probes
-    lowest = min(probe.x2 for probe in probes)
-    bench.log.info("factor 2^%.1f, V_1 power %.6f P, %d probes, ||X||^2 at least 2^%.1f", factor_exponent(job),
-                   um.power(expected.v_history[0]) / job.power, len(probes), np.log2(lowest))
+    peak = float(np.max(np.sum(np.abs(expected.iterations[0].factors.g) ** 2, axis=1))) / bf.WIDE_MAX
+    bench.log.info("factor 2^%.1f, V_1 power %.6f P, %d probes, largest diagonal of B %.3f of the largest wide "
+                   "value", factor_exponent(job), um.power(expected.v_history[0]) / job.power, len(probes), peak)
     assert not -126 <= factor_exponent(job) < 128
-    assert all(probe.cause == "saturation" for probe in probes) and lowest > 2.0**160
+    assert abs(um.power(expected.v_history[0]) / job.power - 1.0) < 2.0**-10
+    assert peak > 1.25 and not any(probe.feasible for probe in probes)
     want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE | um.BIT_START_V
     assert expected.status == want and expected.n == 1 and expected.emit == 1, f"model status {expected.status:#x}"
-    check_held(bench, job, expected)
+    check_held(bench, job, expected, skip=("B",))
     report(await run_checked(bench, [job], [expected], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
@@ -305,30 +278,9 @@ async def test_norm_above_range_in_scaled_range(dut):
         assert lowest > floor and held < 2.0**-20 * bf.WIDE_MAX
         assert exp.outcomes() == {(2, "limit", 3)}, f"model outcomes {sorted(exp.outcomes())}"
         assert exp.status == um.ST_OK and exp.n == 2 and exp.mu > 0.0, f"model status {exp.status:#x}"
-        check_held_scaled(bench, job, exp)
+        check_held(bench, job, exp)
     assert -126 <= factor_exponent(jobs[0]) < 128 and not -126 <= factor_exponent(jobs[1]) < 128
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * 2))
-    bench.assert_clean()
-
-
-# A channel at 2^-40 with P = 2^80 keeps the factor near 2^78, inside the wide range, but puts
-# ||X||_F^2 near 2^156 at every probe, above the largest wide value: SEARCH_FAIL, V_1 emitted.
-@cocotb.test()
-async def test_norm_above_range_search_fail(dut):
-    bench = await Bench.create(dut)
-    await bench.start()
-    job = norm_above_range_job(tag_of(bench, 5), bench.slot())
-    expected = bench.load(job)
-    probes = expected.iterations[0].search.probes
-    lowest = min(probe.x2 for probe in probes)
-    bench.log.info("factor 2^%.1f, %d probes, ||X||^2 at least 2^%.1f", factor_exponent(job), len(probes),
-                   np.log2(lowest))
-    assert -126 <= factor_exponent(job) < 128
-    assert all(probe.cause == "saturation" for probe in probes) and lowest > 2.0**140
-    want = um.BIT_SEARCH_FAIL | um.BIT_MU0_INFEASIBLE | um.BIT_START_V
-    assert expected.status == want and expected.n == 1 and expected.emit == 1, f"model status {expected.status:#x}"
-    check_held(bench, job, expected)
-    report(await run_checked(bench, [job], [expected], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
 
