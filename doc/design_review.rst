@@ -489,8 +489,7 @@ legal jobs through it. Its cases are the rows R1 to R3, which the change does no
        where ||X_0||_F^2 is that large. Listed in the known issues.
      - ``test_range.test_norm_above_range_in_scaled_range`` (norms above the wide range with
        the channel at 2^-40 and P = 2^80, and with the channel at 2^-110 and P = 2^100, held
-       times 2^2c, so both jobs complete). ``test_range.test_norm_above_range_search_fail`` no
-       longer reaches the rule on its job and fails at its check of the model's outcome.
+       times 2^2c, so both jobs complete).
    * - R3
      - Predates the change. alpha_k = 2^-126 for both users of an ordinary job, or a warm start
        whose parts are near 2^-70 with P = 1. Every real square of an element of G flushes, so

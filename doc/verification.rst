@@ -703,10 +703,11 @@ Algorithm
        (factor near 2^158) with the weights raised by 2^90. With weights near one the second job's
        ||X||_F^2 is near 2^196 at every probe, but the solver holds it times 2^2c = 2^-100, below
        2^-20 of the largest wide value, so the search runs and the job completes with n = 2 and
-       mu > 0. ``test_two_pass_start_emitted_by_search_fail`` still expects ``SEARCH_FAIL`` on
-       that job and fails at its check of the model's outcome (see the search failure below).
+       mu > 0. The first job with its weights raised by 2^25 has the largest diagonal of B near
+       1.9 of the largest wide value in iteration 1, so every probe is infeasible and the
+       two-pass V_1 is emitted with ``SEARCH_FAIL``, ``MU0_INFEASIBLE`` and ``START_V``.
      - ``test_range.test_two_pass_scale``, ``test_range.test_norm_above_range_in_scaled_range``,
-       ``test_range.test_two_pass_start_emitted_by_search_fail`` (fails)
+       ``test_range.test_two_pass_start_emitted_by_search_fail
      - not measured
    * - HV, G, Gram and VX products over chosen sizes from the smallest to the build's full size,
        and random ops on random sizes
@@ -792,9 +793,10 @@ Algorithm
        sigma^2 of 0.013, 0.2 and 3, and the record is compared word for word.
      - ``test_range.test_flushed_channel_zero_rate``
      - not measured
-   * - emitted start V with mu reported as zero, ``START_V``
+   * - emitted start V with mu reported as zero, ``START_V``, after the guard and after a failed
+       search in iteration 1
      - ``test_ctl.test_stop_rules``, ``test_closure.test_start_v_by_guard``,
-       ``test_closure.test_search_fail``
+       ``test_closure.test_search_fail``, ``test_range.test_two_pass_start_emitted_by_search_fail``
      - ``guard_fired``, ``top_start_v``, ``top_start_v_job``
    * - probe 0 feasible within P, mu = 0
      - ``test_pwr.test_inactive``, ``test_top.test_corner_jobs``
@@ -846,10 +848,9 @@ Algorithm
    * - ||X||_F^2 above the largest wide value at every probe (near 2^156), with the scale factor
        inside the wide range (channel at 2^-40, P = 2^80). The solver holds it times 2^-80, so
        the job completes with n = 2 and mu > 0, and HV, R'_k and X as held stay inside the wide
-       range. ``test_norm_above_range_search_fail`` still expects ``SEARCH_FAIL`` and V_1 on that
-       job and fails at its check of the model's outcome.
+       range.
      - ``test_range.test_norm_above_range_in_scaled_range`` (with the two-pass job above, both
-       builds), ``test_range.test_norm_above_range_search_fail`` (fails)
+       builds)
      - not measured
    * - X of the solver near 2^-120, where its smaller parts flush unless D is scaled by 2^c: an
        ordinary job of two users (one and two streams, alpha 1.289 and 3.193, sigma^2 1.727e-5
@@ -875,14 +876,17 @@ Algorithm
    * - final probe skipped when the bracket has moved
      - ``test_pwr.test_active``
      - ``search_final_skipped``
-   * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted. The
-       three top-level cases below were built on norms that saturated before D was scaled by
-       2^c. Their jobs now complete, and each test fails at its check of the model's outcome.
-       No job that reaches these cases under the scaled rule has been found.
-     - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1, fails),
-       ``test_closure.test_later_search_fail`` (iteration 3 of 4, fails),
-       ``test_closure.test_search_fail_after_pushed_search`` (iteration 2 of 4 after a pushed
-       search, fails)
+   * - no feasible probe, ``SEARCH_FAIL``, the V that entered the iteration is emitted with the mu
+       that produced it, and the next job runs undisturbed. At top level the weights are raised
+       until the largest diagonal of B, computed from the stored G, lies above the largest wide
+       value in the iteration that must fail and below it before, so every probe of that search
+       is infeasible. The three cases fail in iteration 1 (B at 1.54 of the largest wide value,
+       start V emitted), in iteration 3 of 4 of a single user with mu = 0 (B at 0.96 and then
+       1.04, the largest rise this job allows) and in iteration 2 of 4 after a search that ended
+       at mu > 0 (B at 0.75 and then 1.36).
+     - ``test_pwr.test_search_fail``, ``test_closure.test_search_fail`` (iteration 1),
+       ``test_closure.test_later_search_fail`` (iteration 3 of 4),
+       ``test_closure.test_search_fail_after_pushed_search`` (iteration 2 of 4)
      - ``search_fail_flag``, ``top_search_fail``, ``top_search_fail_job``
    * - the jobs of those three cases, whose ||X||_F^2 lies above the largest wide value at every
        probe (from 2^144 to 2^152, 2^128.2 to 2^128.4 in iterations 3 and 4, and 2^131 to 2^150)
@@ -942,9 +946,9 @@ every probe fail its pivot test instead, which gives the same outcome and status
 saturated norm.
 
 The cases of ``test_search_fail``, ``test_later_search_fail`` and
-``test_search_fail_after_pushed_search``, and the two jobs of ``test_range`` that expect
-``SEARCH_FAIL``, were built on the unscaled norms. Their jobs no longer fail a search. Two attempts
-to move ``search_fail_job`` back into its case were made in the model. Lowering the weights by
+``test_search_fail_after_pushed_search``, and the two jobs of ``test_range`` that expected
+``SEARCH_FAIL``, were built on the unscaled norms, and those jobs no longer fail a search. Two
+attempts to move ``search_fail_job`` back into its case by a saturated norm were made in the model. Lowering the weights by
 2^-60 to 2^-98 at SNRs of -20 to 15 dB lowers B with them, and the held ||X||_F^2 reached at most
 0.09 of the largest wide value at the lowest probe before a layer of B fell below 2^-126 and became
 absent. A random search over 3,400 jobs of the same shape with the two rows of user 0 nearly
@@ -952,10 +956,12 @@ parallel (weights, SNRs, user gain, row spread and P' drawn) found every probe s
 two jobs whose one present diagonal of B lay near 2^-126 with its absent decision open. Of the jobs
 that kept every layer present with no open decision, none had more than 46% of its probes
 saturated, and probe 0 failed its pivot test in the best of them. ``test_later_search_fail`` has
-one user, so the bound above rules its case out. The five tests are kept unchanged and fail at
-their check of the model's outcome. Their jobs run as ordinary jobs in the three tests of
-``test_closure`` whose names end in ``_in_scaled_range`` and in
-``test_range.test_norm_above_range_in_scaled_range``.
+one user, so the bound above rules its case out. The three tests of ``test_closure`` and
+``test_range.test_two_pass_start_emitted_by_search_fail`` therefore reach ``SEARCH_FAIL`` through a
+saturated diagonal of B, with the same outcome, status bits and emitted V as before. The case of
+the other test of ``test_range``, a job whose norms alone leave the wide range, no longer exists,
+so that test was removed. The old jobs run as ordinary jobs in the three tests of ``test_closure``
+whose names end in ``_in_scaled_range`` and in ``test_range.test_norm_above_range_in_scaled_range``.
 
 Performance
 ~~~~~~~~~~~
