@@ -331,6 +331,54 @@ def test_update_removes_the_shift(budget):
     assert abs(um.power(um.update_v(g, found, budget)) / budget - 1.0) <= 2.0**-14
 
 
+# B = 2^120 and D = 2^-10 give X = 2^-130 and p(0) = 2^-140, below 2^-64 P for P = 2^120. At
+# c = -60 the V that leaves the array, 2^-130, flushes in fp24, and at c_0 = 70 it is exact.
+def test_second_run_of_probe_zero():
+    g = np.eye(1, dtype=np.complex128) * 2.0**60
+    d_mat = np.eye(1, dtype=np.complex128) * 2.0**-10
+    budget = 2.0**120
+    found = um.search(g @ g.conj().T, d_mat, budget, 3)
+    first = found.probes[0]
+    assert found.mu == 0.0 and not found.fail and len(found.probes) == 1 and first.p == 2.0**-140
+    assert found.second is not None and found.second.feasible and found.shift == 70
+    assert np.array_equal(found.x, first.x) and first.x[0, 0] == 2.0**-130
+    assert um.update_v(g, found, budget)[0, 0] == 2.0**-70
+    assert um.update_v(g, um.Search(0.0, first.x, False, False), budget)[0, 0] == 0.0
+
+
+# the run is taken only for 0 < p(0) < 2^-64 P, and c_0 puts p(0) 2^2c_0 in [1, 4)
+@pytest.mark.parametrize("budget", [2.0**-126, 1.0, 2.25, 2.0**100])
+def test_second_run_threshold(budget):
+    b_mat = np.eye(1, dtype=np.complex128)
+    at = um.search(b_mat, np.eye(1, dtype=np.complex128) * np.sqrt(2.0**-64 * budget), budget, 3)
+    assert at.probes[0].p == 2.0**-64 * budget and at.second is None
+    assert at.shift == um.budget_shift(budget)
+    below = um.search(b_mat, np.eye(1, dtype=np.complex128) * np.sqrt(0.75 * 2.0**-64 * budget), budget, 3)
+    p0 = below.probes[0].p
+    assert below.second is not None and below.mu == 0.0 and not below.fail
+    assert below.shift == um.budget_shift(p0) and 1.0 <= p0 * 2.0 ** (2 * below.shift) < 4.0
+    assert below.shift - um.budget_shift(budget) in (32, 33)
+    absent = um.search(np.zeros((2, 2), dtype=np.complex128), np.eye(2, dtype=np.complex128), budget, 3)
+    assert absent.probes[0].p == 0.0 and absent.second is None
+
+
+# the saturation rule of the second run reads X at c_0, and a saturated X fails the search
+def test_second_run_saturates():
+    first = um.probe(np.eye(1, dtype=np.complex128), np.eye(1, dtype=np.complex128), 0.0, 1.0)
+    assert first.feasible and um.second_run(first, 63).feasible
+    failed = um.second_run(first, 64)
+    assert not failed.feasible and failed.cause == "saturation"
+
+    def tall_x(b, d, mu, budget, **kwargs):
+        x = np.eye(1, dtype=np.complex128) * 2.0**80
+        y = np.eye(1, dtype=np.complex128) * 2.0**-50
+        return um.Probe(mu, True, 2.0**-100, 2.0**-100, 2.0**160, x, low=np.eye(1), y=y)
+
+    found = um.search(np.eye(1, dtype=np.complex128), np.eye(1, dtype=np.complex128), 1.0, 3, probe_fn=tall_x)
+    assert found.shift == 50 and found.mu == 0.0 and found.fail
+    assert not found.second.feasible and found.second.cause == "saturation"
+
+
 # jobs
 
 def check_invariants(res):

@@ -5,7 +5,7 @@ os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 os.environ.setdefault("OMP_NUM_THREADS", "1")
 
 import struct
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 from scipy.linalg import solve_triangular
@@ -49,6 +49,7 @@ USER_SLOTS = 16
 
 PIVOT_FLOOR = 2.0**-14
 SEARCH_LIMIT = 2.0**16
+SECOND_RUN_BELOW = 2.0**-64
 GUARD = 2.0**-10
 
 # rounding margins of the open decisions
@@ -352,6 +353,7 @@ DECISION_TEXT = {
     "absent": "layer absent",
     "norm": "||Y||^2 above 2^16 P",
     "power": "p at or below P",
+    "second run": "p(0) below 2^-64 P",
     "guard": "sum-rate fell",
     "convergence": "converged",
 }
@@ -396,6 +398,8 @@ class Probe:
     fail_row: int = None
     cause: str = ""
     p_margin: float = np.inf
+    low: np.ndarray = None
+    y: np.ndarray = None
 
 
 # A layer whose diagonal of B is below 2^-126 (zero in the wide format) is absent: its row and
@@ -408,9 +412,26 @@ def saturates(*values):
     return any(np.any(np.abs(v) > bf.WIDE_MAX) for v in values)
 
 
-# c = -floor(e_P / 2) for e_P the unbiased exponent of P, so that P 2^2c lies in [1, 4)
+# c = -floor(e_P / 2) for e_P the unbiased exponent of P, so that P 2^2c lies in [1, 4); the
+# second run of probe 0 takes c_0 from p(0) the same way
 def budget_shift(budget):
     return -((int(np.frexp(budget)[1]) - 1) // 2)
+
+
+# a saturated value anywhere in the factor, Y, X or a norm, where Y and X are held times 2^shift
+def held_saturates(low, y, x, y2, x2, p, shift):
+    scale = 2.0**shift
+    held = (y * scale, x * scale, y2 * scale**2, x2 * scale**2, p * scale**2)
+    return saturates(low, *held) or not np.isfinite(p)
+
+
+# Probe 0 run again with D times 2^c_0. It solves the same A as the first run, so its pivot and
+# norm tests go the same way, its X is the first run's, and only the saturation rule, read at
+# c_0, can decide differently.
+def second_run(first, shift):
+    if held_saturates(first.low, first.y, first.x, first.y2, first.x2, first.p, shift):
+        return replace(first, feasible=False, p=np.inf, cause="saturation")
+    return first
 
 
 # one solve of (B + mu I) X = D with the infeasibility tests, on the present layers only; with
@@ -445,11 +466,8 @@ def probe(b_mat, d_mat, mu, budget, g=None, decisions=None, absent=None):
         p = y2 - mu * x2
     x = np.zeros(d_mat.shape, dtype=np.complex128)
     x[rows, :] = x_kept
-    result = Probe(mu, True, p, y2, x2, x)
-    # a saturated value anywhere in the factor, Y, X or a norm, where Y and X are held times 2^c
-    shift = 2.0 ** budget_shift(budget)
-    held = (y * shift, x_kept * shift, y2 * shift**2, x2 * shift**2, p * shift**2)
-    if saturates(low, *held) or not np.isfinite(p):
+    result = Probe(mu, True, p, y2, x2, x, low=low, y=y)
+    if held_saturates(low, y, x_kept, y2, x2, p, budget_shift(budget)):
         result.feasible, result.p, result.cause = False, np.inf, "saturation"
         return result
     limit = SEARCH_LIMIT * budget
@@ -526,6 +544,8 @@ class Search:
     mu_lo: float = 0.0
     mu_hi: float = 0.0
     probes: list = field(default_factory=list)
+    shift: int = None
+    second: Probe = None
 
 
 def search(b_mat, d_mat, budget, rounds, probe_fn=probe, g=None, decisions=None):
@@ -551,7 +571,16 @@ def search(b_mat, d_mat, budget, rounds, probe_fn=probe, g=None, decisions=None)
 
     first = run(0.0)
     if within(0, first):
-        return Search(0.0, first.x, False, False, 0.0, 0.0, probes)
+        found = Search(0.0, first.x, False, False, 0.0, 0.0, probes, budget_shift(budget))
+        below = 0.0 < first.p < SECOND_RUN_BELOW * budget
+        if decisions is not None and first.p > 0.0:
+            below = decisions.decide("second run", 0, first.p, SECOND_RUN_BELOW * budget, first.p_margin,
+                                     below, probe=0)
+        if below:
+            found.shift = budget_shift(first.p)
+            found.second = second_run(first, found.shift)
+            found.fail = not found.second.feasible
+        return found
 
     # bracket, from the present layers only
     diag = np.where(absent, 0.0, np.real(np.diag(b_mat)))
@@ -615,10 +644,11 @@ def apply_factor(v, factor):
     return bf.fp24(v * (factor * 2.0**-half))
 
 
-# V = G^H X leaves the array times 2^c. With mu > 0 it is scaled to P, and with mu = 0 by the
-# smaller of 2^-c and sqrt(P / p), which leaves V unscaled unless its power exceeds P.
+# V = G^H X leaves the array times 2^c, or 2^c_0 after a second run of probe 0. With mu > 0 it is
+# scaled to P, and with mu = 0 by the smaller of 2^-c and sqrt(P / p), which leaves V unscaled
+# unless its power exceeds P.
 def update_v(g, found, budget):
-    shift = budget_shift(budget)
+    shift = budget_shift(budget) if found.shift is None else found.shift
     v = bf.fp24(g.conj().T @ (found.x * 2.0**shift))
     if found.mu > 0.0:
         return scale_to(v, budget)
