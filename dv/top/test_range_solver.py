@@ -235,3 +235,93 @@ async def test_inactive_constraint_far_budget(dut):
             failures.append(f"tag {job.tag:#06x}: rate of the emitted V {got_rate:.5g}, model {want_rate:.5g}")
     report(failures)
     bench.assert_clean()
+
+
+# a search that ends far below the budget
+
+# Single-antenna users of one stream, channel parts near 2^29, sigma^2 = 2^-60 and a warm start of
+# power 2^-100 along the conjugate channel rows, against P = 2^40. Probe 0 meets the budget with
+# p(0) near 2^-100, B near 2^120 and X near 2^-110, so X 2^c with c = -20 lies below 2^-126 and
+# flushes in the solver's rows unless probe 0 runs again at c_0 near 50. The two users' rows are
+# made orthogonal before they are rounded, so that each is limited by its noise alone.
+FAR_POWER = 2.0**40
+FAR_START = 2.0**-100
+
+
+def far_below_job(seed, users, iters, tag, base):
+    rng = np.random.default_rng(seed)
+    h = uj.cgauss(rng, (users, 4))
+    for row in range(1, users):
+        h[row] -= h[:row].T @ (h[:row].conj() @ h[row] / np.sum(np.abs(h[:row]) ** 2, axis=1))
+    for row in range(users):
+        h[row] *= 2.0 ** (28 - np.floor(np.log2(largest_part(h[row]))))
+    h = bf.image_matrix(bf.matrix_image(h), users, 4)
+    v = np.conj(h).T * np.sqrt(FAR_START / um.power(h))
+    v = bf.image_matrix(bf.matrix_image(v.T), users, 4).T
+    return uj.Job(m=4, users=[(1, 1)] * users, alpha=[1.0] * users, sigma2=[2.0**-60] * users,
+                  power=FAR_POWER, h=h, iters=iters, rounds=3, threshold=0.0, warm=True, v_warm=v,
+                  tag=tag, base=base)
+
+
+def check_far_case(bench, job, expected):
+    shift = budget_shift(job)
+    assert expected.status == um.ST_OK and expected.n == job.iters and expected.emit == job.iters + 1
+    assert abs(np.log2(um.power(job.v_warm) / FAR_START)) < 2.0**-8
+    for i, it in enumerate(expected.iterations, 1):
+        found = it.search
+        first = found.probes[0]
+        parts = np.abs(np.concatenate([first.x.real.ravel(), first.x.imag.ravel()]))
+        bench.log.info("tag %#06x iteration %d: WSR %.8g, B_ll 2^%s, p(0) 2^%.2f, c %d, c_0 %s, largest "
+                       "part of X 2^%.2f", job.tag, i, it.wsr,
+                       ["%.1f" % e for e in np.log2(np.real(np.diag(it.factors.b)))], np.log2(first.p), shift,
+                       found.shift, np.log2(parts.max()))
+        assert found.mu == 0.0 and len(found.probes) == 1 and first.feasible
+        assert 0.0 < first.p < 2.0**-64 * job.power, "p(0) not far below the budget"
+        assert found.second is not None and found.second.feasible and not found.fail, "no second run"
+        assert found.shift == um.budget_shift(first.p) and found.shift >= shift + 32
+        assert np.all(np.real(np.diag(it.factors.b)) > 2.0**116)
+        # every part of X flushes at c, and the largest lies near 2^-60 at c_0
+        assert parts.max() * 2.0**shift < bf.MIN_NORMAL
+        assert 2.0**-64 < parts.max() * 2.0**found.shift < 2.0**-56
+    # at mu = 0 the update barely moves a noise-limited start
+    for before, after in zip(expected.v_history, expected.v_history[1:]):
+        assert np.linalg.norm(after - before) <= 2.0**-12 * np.linalg.norm(before)
+    assert rel_err(expected.wsr_all[-1], expected.wsr_all[0]) < 2.0**-16
+
+
+# The guard is open on these jobs, because WSR_2 lies within the 1% rate tolerance of WSR_1, so the
+# checker accepts NONMONOTONE through a branch of the model. The model's own WSR_2 lies within
+# 2^-16 of WSR_1, far inside the guard's 2^-10, and the stop is therefore compared exactly as well.
+async def run_far_cases(bench, jobs):
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        check_far_case(bench, job, exp)
+    failures = await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs))
+    for job, exp, (_, obs) in zip(jobs, expected, bench.observed):
+        status = obs.completion[1]
+        mu, wsr = record(bench, job)
+        v = emitted(bench, job, exp)
+        bench.log.info("tag %#06x: block status %#x, WSR %s, mu %.4g, emitted power 2^%s; model status %#x, WSR %s, "
+                       "emitted power 2^%.3f", job.tag, status, ["%.8g" % w for w in wsr], mu,
+                       "%.3f" % np.log2(um.power(v)) if um.power(v) > 0.0 else "-inf", exp.status,
+                       ["%.8g" % w for w in exp.wsr], np.log2(um.power(exp.v)))
+        if status != exp.status:
+            failures.append(f"tag {job.tag:#06x}: status {status:#x}, the model's run {exp.status:#x}")
+    report(failures)
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_second_run_lone_user(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [far_below_job(5, 1, iters, tag_of(bench, 5), bench.slot()) for iters in (1, 2)]
+    await run_far_cases(bench, jobs)
+
+
+@cocotb.test()
+async def test_second_run_two_users(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [far_below_job(6, 2, iters, tag_of(bench, 6), bench.slot()) for iters in (1, 2)]
+    await run_far_cases(bench, jobs)
