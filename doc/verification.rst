@@ -118,7 +118,16 @@ the search to the elements of Y and X times 2^c and to ||Y||_F^2, ||X||_F^2 and 
 the solver holds them, and it forms the updated V as 2^c G^H X before the scale check removes the
 factor. ``test_probe_norm_at_the_top_of_the_wide_range`` runs at six budgets from 2^-126 to
 1.9 2^127, and ``test_budget_shift``, ``test_saturation_rule_follows_the_budget`` and
-``test_update_removes_the_shift`` pin the shift and its removal.
+``test_update_removes_the_shift`` pin the shift and its removal. When a search ends at mu = 0
+with 0 < p(0) < 2^-64 P, the model runs probe 0 again at c_0 from the exponent of p(0). That run
+solves the same A, so the model keeps the first run's X and pivot and norm tests and reads only
+the saturation rule again, with Y, X and the norms times 2^c_0. The updated V is then formed as
+2^c_0 G^H X, and the scale check removes 2^c_0. The threshold is an open decision with the
+rounding margin of p. The specification does not say what a saturated second run gives, and the
+model then fails the search as at an infeasible final probe. ``test_second_run_of_probe_zero``
+(a V of 2^-70 that flushes at c = -60 and is exact at c_0 = 70), ``test_second_run_threshold``
+(p(0) at and below 2^-64 P for four budgets, and p(0) = 0) and ``test_second_run_saturates`` pin
+the rule.
 
 The emitted V is compared as a whole and column by column. The checker's own tests in
 ``dv/top/test_check.py`` run under ``make model-test``:
@@ -864,6 +873,19 @@ Algorithm
        is scaled back by 2^-c. ||X_0||_F^2 is near 2^191 at P = 2^100. The power of the emitted V
        must lie within (1 +- 0.05)^2 of the model's and its float64 rate within 1% of the model's.
      - ``test_range_solver.test_inactive_constraint_far_budget`` (both builds)
+     - not measured
+   * - a search that ends at mu = 0 far below the budget: M = 4, single-antenna users of one
+       stream, alpha = 1, sigma^2 = 2^-60, channel parts near 2^29 (seeded), a warm start of
+       power 2^-100 along the conjugate rows, P = 2^40, R = 3, t = 0, with I = 1 and I = 2. The
+       model must end every search at mu = 0 with p(0) near 2^-100, B_ll near 2^119, X near
+       2^-110 (below 2^-126 at c = -20 in every part) and a feasible second run at c_0 = 50 or
+       51, and ||V_2 - V_1|| must stay within 2^-12 ||V_1||. The jobs are run with one user and
+       with two users whose rows are made orthogonal before rounding, and are checked against the
+       model with NUMERIC, MU0_INFEASIBLE and SEARCH_FAIL exact. The guard is open at I = 2,
+       because WSR_2 lies within 1% of WSR_1, while the model's WSR_2 is within 2^-16 of WSR_1, so
+       the status word is also compared with the model's own run.
+     - ``test_range_solver.test_second_run_lone_user``,
+       ``test_range_solver.test_second_run_two_users`` (both builds)
      - not measured
    * - final probe skipped when the bracket has moved
      - ``test_pwr.test_active``
