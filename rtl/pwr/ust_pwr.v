@@ -20,6 +20,7 @@ module ust_pwr (
     pwr_chol_start,
     pwr_chol_slot,
     pwr_chol_mu,
+    pwr_d_shift,
     chol_ready,
     chol_done,
     chol_done_slot,
@@ -109,6 +110,7 @@ module ust_pwr (
   localparam [3:0] ST_FINAL_WAIT = 4'd11;
   localparam [3:0] ST_DONE = 4'd12;
   localparam [3:0] ST_SCALE_DONE = 4'd13;
+  localparam [3:0] ST_REPEAT = 4'd14;
 
   input clk;
   input rst_n;
@@ -131,6 +133,7 @@ module ust_pwr (
   output pwr_chol_start;
   output [SLOT_W-1:0] pwr_chol_slot;
   output [W-1:0] pwr_chol_mu;
+  output reg signed [9:0] pwr_d_shift;
   input chol_ready;
   input chol_done;
   input [SLOT_W-1:0] chol_done_slot;
@@ -239,6 +242,15 @@ module ust_pwr (
     end
   endfunction
 
+  // a power of two from its biased wide exponent, +0 below the wide range
+  function [W-1:0] pow2_wide;
+    input signed [XE_W:0] biased;
+    begin
+      if (biased < 1) pow2_wide = {W{1'b0}};
+      else pow2_wide = {1'b0, biased[UST_EXP_W-1:0], {FRAC_W{1'b0}}};
+    end
+  endfunction
+
   // q-th of three probe slots, stepping over the incumbent
   function [SLOT_W-1:0] probe_slot;
     input [1:0] index;
@@ -279,6 +291,7 @@ module ust_pwr (
   reg pwr_scale_go;
   reg pwr_mu_zero;
   reg pwr_v_scaled;
+  reg pwr_repeat;
 
   // scalars, at the extended range
   reg [XW-1:0] pwr_job_p;
@@ -289,7 +302,10 @@ module ust_pwr (
   reg [XW-1:0] pwr_min_diag;
   reg [XW-1:0] pwr_dnorm;
   reg [XW-1:0] pwr_pv;
+  reg [XW-1:0] pwr_p_tiny;
   reg [W-1:0] pwr_unscale;
+  reg [W-1:0] pwr_unscale_second;
+  reg pwr_unscale_split;
   reg pwr_feas0;
   reg pwr_pivot0;
 
@@ -546,6 +562,7 @@ module ust_pwr (
       pwr_p16, ev_ynorm
   );
   wire ev_ok = ev_feasible && !ext_lt(pwr_job_p, ev_p);
+  wire ev_tiny = ext_pos(ev_p) && ext_lt(ev_p, pwr_p_tiny);
 
   // probe issue
   wire round_issue = (pwr_state == ST_ROUND) && (pwr_issued != 2'd3);
@@ -625,7 +642,23 @@ module ust_pwr (
   // After a search, p <= P 2^2c gives the factor 2^-c with no arithmetic. Only p above it takes
   // the root, which then lies below 2^-c up to its rounding.
   wire scale_by_unscale = pwr_v_scaled && ext_pos(mac_pv);
-  wire [XW-1:0] scale_budget = pwr_v_scaled ? job_p_search : widen(ctl_job_p);
+  wire [XW-1:0] scale_budget = pwr_v_scaled ? pwr_job_p : widen(ctl_job_p);
+
+  // Probe 0 runs again with c_0 = c - floor(e' / 2), e' the unbiased exponent of the held p(0),
+  // and the budget and 2^-c_0 of the check that follows move with it. 2^-c_0 can lie far below
+  // the wide range, so it is split as a scale factor would be, and a part below 2^-126 is +0.
+  wire signed [XE_W:0] p0_unbiased = $signed({1'b0, pwr_p0[XW-2:FRAC_W]}) - UST_XEXP_BIAS;
+  wire signed [XE_W:0] p0_half = p0_unbiased >>> 1;
+  wire signed [XE_W:0] repeat_shift = {pwr_d_shift[9], pwr_d_shift} - p0_half;
+  wire signed [XE_W:0] repeat_unscale = -repeat_shift;
+  wire signed [XE_W:0] repeat_toward_zero = {{XE_W{1'b0}}, repeat_unscale[XE_W]};
+  wire signed [XE_W:0] repeat_half = (repeat_unscale + repeat_toward_zero) >>> 1;
+  wire repeat_split = (repeat_unscale < -UST_EXP_BIAS + 1);
+  wire signed [XE_W:0] repeat_first_exp = (repeat_split ? repeat_half : repeat_unscale) +
+      UST_EXP_BIAS;
+  wire signed [XE_W:0] repeat_second_exp = repeat_unscale - repeat_half + UST_EXP_BIAS;
+  wire [XE_W-1:0] repeat_budget_exp = pwr_job_p[XW-2:FRAC_W] - {p0_half[XE_W-2:0], 1'b0};
+
   wire unscale_one = (pwr_unscale == UST_WIDE_ONE);
 
   integer stage;
@@ -638,6 +671,8 @@ module ust_pwr (
       pwr_scale_go <= 1'b0;
       pwr_mu_zero <= 1'b0;
       pwr_v_scaled <= 1'b0;
+      pwr_repeat <= 1'b0;
+      pwr_d_shift <= 10'sd0;
       pwr_issued <= 2'd0;
       pwr_hi_initial <= 1'b0;
       pwr_inc_valid <= 1'b0;
@@ -717,6 +752,8 @@ module ust_pwr (
         ST_IDLE: begin
           if (ctl_pwr_start) begin
             pwr_state <= ST_PROBE0;
+            pwr_repeat <= 1'b0;
+            pwr_d_shift <= -{job_p_half[UST_EXP_W], job_p_half};
             pwr_mu_zero <= 1'b0;
             pwr_round <= 4'd0;
             pwr_mu0_infeasible <= 1'b0;
@@ -741,6 +778,7 @@ module ust_pwr (
               op_scale <= 1'b1;
             end else begin
               pwr_scale_go <= scale_by_unscale && !unscale_one;
+              pwr_scale_split <= scale_by_unscale && pwr_unscale_split;
               pwr_state <= ST_SCALE_DONE;
             end
           end
@@ -765,9 +803,10 @@ module ust_pwr (
         ST_PROBE0_WAIT: begin
           if (ev_finish) begin
             pwr_feas0 <= ev_feasible;
-            if (ev_ok) begin
+            // the repeated run ends the search whatever its p
+            if (ev_ok || pwr_repeat) begin
               pwr_mu_zero <= 1'b1;
-              pwr_state   <= ST_DONE;
+              pwr_state   <= (ev_tiny && !pwr_repeat) ? ST_REPEAT : ST_DONE;
               pwr_x_slot  <= {SLOT_W{1'b0}};
             end else begin
               pwr_mu0_infeasible <= !ev_feasible;
@@ -778,6 +817,12 @@ module ust_pwr (
             pwr_pivot0 <= chol_pivot_fail;
             op_probe0  <= 1'b1;
           end
+        end
+        ST_REPEAT: begin
+          pwr_state   <= ST_PROBE0;
+          pwr_repeat  <= 1'b1;
+          pwr_d_shift <= repeat_shift[9:0];
+          pwr_x_slot  <= SPARE_SLOT;
         end
         ST_CLAMP: begin
           pwr_state <= ST_SPLIT;
@@ -890,16 +935,25 @@ module ust_pwr (
       pwr_job_p <= ctl_pwr_start ? job_p_search : widen(ctl_job_p);
     end
     if (pwr_state == ST_IDLE && ctl_pwr_start) begin
+      pwr_p_tiny <= {1'b0, job_p_search[XW-2:FRAC_W] - 10'd64, job_p_search[FRAC_W-1:0]};
       pwr_unscale <= {1'b0, job_unscale_exp[UST_EXP_W-1:0], {FRAC_W{1'b0}}};
+      pwr_unscale_second <= UST_WIDE_ONE;
+      pwr_unscale_split <= 1'b0;
+    end
+    if (pwr_state == ST_REPEAT) begin
+      pwr_job_p <= {1'b0, repeat_budget_exp, pwr_job_p[FRAC_W-1:0]};
+      pwr_unscale <= pow2_wide(repeat_first_exp);
+      pwr_unscale_second <= repeat_split ? pow2_wide(repeat_second_exp) : UST_WIDE_ONE;
+      pwr_unscale_split <= repeat_split;
     end
     if (pwr_state == ST_IDLE && ctl_pwr_scale_start) begin
       pwr_pv <= mac_pv;
       pwr_scale <= scale_by_unscale ? pwr_unscale : UST_WIDE_ONE;
-      pwr_scale_second <= UST_WIDE_ONE;
+      pwr_scale_second <= scale_by_unscale ? pwr_unscale_second : UST_WIDE_ONE;
     end
     if (pwr_state == ST_SCALE && op_done[OP_SCS]) begin
       pwr_scale <= scale_split ? scale_first : narrow(op_y[OP_SCS]);
-      if (scale_split) pwr_scale_second <= scale_second;
+      pwr_scale_second <= scale_split ? scale_second : UST_WIDE_ONE;
     end
 
     // initial bracket, chosen at the extended range and then rounded to wide
