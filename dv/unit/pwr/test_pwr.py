@@ -142,7 +142,11 @@ class CholEmulator:
 
     def at_budget(self, p_bits):
         """The solver of the same problem as a job with budget P feeds it."""
-        return type(self)(self.b, self.d_true, self.flag_norms, budget_shift(p_bits))
+        return self.shifted(budget_shift(p_bits))
+
+    def shifted(self, shift):
+        """The same problem with D multiplied by 2^shift."""
+        return type(self)(self.b, self.d_true, self.flag_norms, shift)
 
     def solve(self, mu_bits):
         if mu_bits in self.cache:
@@ -181,7 +185,10 @@ class CholEmulator:
 
 
 class CholPort:
-    """Drives the ust_chol side of the probe interface with a delay per probe."""
+    """Drives the ust_chol side of the probe interface with a delay per probe.
+
+    Each probe solves with D scaled by the pwr_d_shift of its start, which must hold until the
+    probe is done."""
 
     def __init__(self, dut, chol, rng, max_inflight, delay):
         self.dut = dut
@@ -191,6 +198,8 @@ class CholPort:
         self.delay = delay
         self.inflight = {}
         self.started = []
+        self.shifts = []
+        self.solvers = {chol.shift: chol}
         self.cycle = 0
         self.errors = []
 
@@ -199,10 +208,10 @@ class CholPort:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            finished = [s for s, (t, _) in self.inflight.items() if t <= self.cycle]
+            finished = [s for s, (t, _, _) in self.inflight.items() if t <= self.cycle]
             if finished:
                 slot = self.rng.choice(finished)
-                _, res = self.inflight.pop(slot)
+                _, res, _ = self.inflight.pop(slot)
                 dut.chol_done.value = 1
                 dut.chol_done_slot.value = slot
                 dut.chol_ynorm.value = res["ynorm"]
@@ -216,14 +225,21 @@ class CholPort:
                 dut.chol_xnorm.value = self.rng.getrandbits(34)
             dut.chol_ready.value = int(len(self.inflight) < self.max_inflight)
             await ReadOnly()
+            shift = dut.pwr_d_shift.value.to_signed()
+            for slot, (_, _, held) in self.inflight.items():
+                if shift != held:
+                    self.errors.append(f"pwr_d_shift {shift} while slot {slot} runs at {held}")
             if int(dut.pwr_chol_start.value):
                 slot = int(dut.pwr_chol_slot.value)
                 mu = int(dut.pwr_chol_mu.value)
                 if slot in self.inflight:
                     self.errors.append(f"probe started into busy slot {slot}")
+                if shift not in self.solvers:
+                    self.solvers[shift] = self.chol.shifted(shift)
                 finish = self.cycle + self.rng.randint(*self.delay)
-                self.inflight[slot] = (finish, self.chol.solve(mu))
+                self.inflight[slot] = (finish, self.solvers[shift].solve(mu), shift)
                 self.started.append((slot, mu))
+                self.shifts.append(shift)
 
 
 def bounds_reference(p_bits, chol, probe0, p0_bits):
@@ -258,6 +274,21 @@ def evaluate(p_bits, chol, mu_bits):
                 and not x_over(p_mu) and not x_value(res["ynorm"]) > x_value(p16))
     ok = feasible and x_value(p_mu) <= ust_fp.value(p_bits)
     return dict(res, feasible=feasible, ok=ok, p=p_mu)
+
+
+def x_exponent(value):
+    """Unbiased binary exponent of a positive Fraction."""
+    e = value.numerator.bit_length() - value.denominator.bit_length()
+    return e - 1 if value < Fraction(2) ** e else e
+
+
+def repeat_shift(p0_bits, p_search_bits, shift):
+    """c_0 = -floor(e_0 / 2) when 0 < p(0) < 2^-64 P, from the p(0) and P' of the search at 2^2c,
+    else None."""
+    p0 = x_value(p0_bits)
+    if not 0 < p0 < ust_fp.value(p_search_bits) * Fraction(2) ** -64:
+        return None
+    return -(x_exponent(p0 * Fraction(2) ** (-2 * shift)) // 2)
 
 
 def search_reference(p_bits, rounds, chol, lo_bits, hi_bits):
@@ -311,6 +342,7 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
     budget P 2^2c."""
     dut.ctl_job_p.value = p_bits
     dut.ctl_job_rounds.value = rounds
+    shift = budget_shift(p_bits)
     chol = chol.at_budget(p_bits)
     p_bits = search_budget(p_bits)
     dut.chol_trace.value = chol.trace
@@ -322,11 +354,18 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
     dut.ctl_pwr_start.value = 1
     await FallingEdge(dut.clk)
     dut.ctl_pwr_start.value = 0
+    # c from the first cycle of the search, before probe 0 can start
+    shifts_seen = [dut.pwr_d_shift.value.to_signed()]
+    assert shifts_seen[0] == shift, f"pwr_d_shift {shifts_seen[0]} at the start, c = {shift}"
     bracket = None
     for cycles in range(WATCHDOG):
         await RisingEdge(dut.clk)
+        seen = dut.pwr_d_shift.value.to_signed()
+        if seen != shifts_seen[-1]:
+            shifts_seen.append(seen)
         if bracket is None and len(port.started) >= 2:
-            bracket = (int(dut.pwr_lo.value), int(dut.pwr_hi.value))
+            # read as int only where rounds ran, because a second probe 0 leaves it unset
+            bracket = (dut.pwr_lo.value, dut.pwr_hi.value)
             bracket_cycle = cycles
         if int(dut.pwr_done.value):
             break
@@ -340,22 +379,35 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
     mu = int(dut.pwr_mu.value)
     out = dict(mu=mu, slot=int(dut.pwr_x_slot.value), mu0_inf=int(dut.pwr_mu0_infeasible.value),
                fail=int(dut.pwr_search_fail.value), started=port.started, bracket=bracket,
-               solver=chol, p_search=p_bits)
+               solver=chol, p_search=p_bits, shifts=port.shifts, shifts_seen=shifts_seen,
+               repeat=None)
 
-    # probe 0
+    # probe 0, and its second run far below the budget
     assert port.started[0][1] == 0, "probe 0 not at mu = 0"
+    assert port.shifts[0] == shift
     probe0 = evaluate(p_bits, chol, 0)
     if probe0["ok"]:
-        assert len(port.started) == 1, "rounds ran although mu = 0 met the budget"
-        assert mu == 0 and out["slot"] == port.started[0][0]
-        assert out["mu0_inf"] == 0 and out["fail"] == 0
+        repeat = repeat_shift(probe0["p"], p_bits, shift)
+        out["repeat"] = repeat
+        assert mu == 0 and out["mu0_inf"] == 0 and out["fail"] == 0
+        if repeat is None:
+            assert len(port.started) == 1, "rounds ran although mu = 0 met the budget"
+            assert shifts_seen == [shift], shifts_seen
+        else:
+            assert len(port.started) == 2, f"probe 0 ran {len(port.started)} times, not twice"
+            assert port.started[1][1] == 0, "second run of probe 0 not at mu = 0"
+            assert port.shifts == [shift, repeat], (port.shifts, repeat)
+            assert shifts_seen == [shift, repeat], (shifts_seen, repeat)
+        assert out["slot"] == port.started[-1][0], "pwr_x_slot does not name the last probe 0"
         out["ref"] = None
         return out
+    assert shifts_seen == [shift] and set(port.shifts) == {shift}, (shifts_seen, port.shifts)
     assert out["mu0_inf"] == int(not probe0["feasible"])
 
     # bracket against float64, then every probe and the outcome on the patterns
     ref_lo, ref_hi = bounds_reference(p_bits, chol, probe0, probe0["p"])
-    lo_bits, hi_bits = bracket
+    lo_bits, hi_bits = (int(bound) for bound in bracket)
+    out["bracket"] = (lo_bits, hi_bits)
     for name, got, want in (("mu_lo", lo_bits, ref_lo), ("mu_hi", hi_bits, ref_hi)):
         got_f = wf(got)
         assert abs(got_f - want) <= BOUND_RTOL * abs(want), f"{name} {got_f} vs {want}"
@@ -899,3 +951,156 @@ async def test_scale_after_active_search(dut):
     res = await run_scale(dut, p_far, xw(2.0 ** -120), True)
     assert res["run"] == int(res["scale"] != ust_fp.WIDE_ONE), res
     check_scale(dict(res, run=1), p, 2.0 ** -120, True)
+
+
+def pow2_wide(exponent):
+    """2^exponent as a wide pattern, +0 below the wide range."""
+    return 0 if exponent < -126 else ust_fp.pack(0, exponent + 127, 0)
+
+
+def check_after_repeat(out, p_bits, pv_bits, c0):
+    """The check after a search that ran probe 0 again at c_0: 2^-c_0 when p <= P 2^2c_0, split
+    as any factor outside the wide range, and otherwise sqrt(P / p) below 2^-c_0."""
+    p = ust_fp.value(p_bits)
+    pv = x_value(pv_bits)
+    unscale = Fraction(2) ** -c0
+    if pv <= p * Fraction(2) ** (2 * c0):
+        assert out["run"] == int(c0 != 0), (out, c0)
+        if -c0 >= -126:
+            want = (pow2_wide(-c0), ust_fp.WIDE_ONE, 0)
+        else:
+            first = int(Fraction(-c0, 2))
+            want = (pow2_wide(first), pow2_wide(-c0 - first), 1)
+        got = (out["scale"], out["second"], out["split"])
+        assert got == want, (c0, [hex(v) for v in got], [hex(v) for v in want])
+        return
+    check_scale(out, float(p), float(pv), True)
+    applied = ust_fp.value(out["scale"])
+    if out["split"]:
+        applied *= ust_fp.value(out["second"])
+    assert applied <= unscale, (float(applied), float(unscale))
+
+
+def problem_at_p0(b, d, p0):
+    """The problem with D scaled so that p(0), as the solver rounds it at c = 0, is near p0."""
+    unit = CholEmulator(b, d)
+    return CholEmulator(b, d * math.sqrt(p0 / p_at_zero(unit)))
+
+
+@cocotb.test()
+async def test_probe0_repeat(dut):
+    """p(0) = 2^-100 P' (and one step below 2^-64 P') runs probe 0 again at c_0, ends with mu = 0
+    and that run's slot, and the check after it applies 2^-c_0.
+
+    Gram matrices near 2^120 with P near 2^-20 and 2^40, and near 2^100 with P = 2^-126, where
+    c_0 = 150 and 2^-c_0 is split into two passes."""
+    await setup(dut)
+    rng = np.random.default_rng(31)
+    b, d = random_problem(rng, 6, 16)
+    cases = [
+        (problem_at_p0(b * 2.0 ** 120, d, 2.0 ** -120), 2.0 ** 100, None),
+        (problem_at_p0(b * 2.0 ** 120, d, 2.0 ** -60), 2.0 ** 100, None),
+        (problem_at_p0(b * 2.0 ** 100, d, 2.0 ** -300), None, w(2.0 ** -126)),
+        (problem_at_p0(b * 2.0 ** 30, d, 2.0 ** -70), 2.0 ** 64, "above"),
+    ]
+    for chol, ratio, p_given in cases:
+        p0 = p_at_zero(chol)
+        if p_given is not None and p_given != "above":
+            p_bits = p_given
+        else:
+            p_bits = w(p0 * ratio)
+            # exact, since p(0) has a 24-bit fraction
+            assert wf(p_bits) == p0 * ratio
+            if p_given == "above":
+                p_bits += 1
+        c = budget_shift(p_bits)
+        out = await run_search(dut, chol, p_bits, 6, random.Random(31))
+        c0 = out["repeat"]
+        assert c0 is not None, "the case runs no second probe 0"
+        # c_0 from the true p(0), independent of the held value
+        assert c0 == -(x_exponent(x_value(chol.solve(0)["ynorm"])) // 2), c0
+        assert out["mu"] == 0 and out["fail"] == 0
+        dut._log.info(f"P {wf(p_bits):.4g} p(0) {p0:.4g}: c {c}, c_0 {c0}, slot {out['slot']}")
+        # the second run's p lies in [1, 4) at c_0, and only a V over P 2^2c_0 takes the root
+        again = chol.shifted(c0).solve(0)["ynorm"]
+        assert 1 <= x_value(again) < 4, xf(again)
+        limit = ust_fp.value(p_bits) * Fraction(2) ** (2 * c0)
+        for pv_bits in (again, x_round(x_value(again) / 3), x_round(limit),
+                        x_round(limit * Fraction(5, 4))):
+            res = await run_scale(dut, p_bits, pv_bits, False)
+            dut._log.info(f"  p {xf(pv_bits):.4g}: run {res['run']}, factor {res['scale']:#x}, "
+                          f"second {res['second']:#x}, split {res['split']}")
+            check_after_repeat(res, p_bits, pv_bits, c0)
+            out = await run_search(dut, chol, p_bits, 6, random.Random(32))
+            assert out["repeat"] == c0
+
+
+@cocotb.test()
+async def test_probe0_no_repeat(dut):
+    """p(0) = 2^-64 P', one step above it, and p(0) = 0 run probe 0 once, and the check after the
+    search applies 2^-c."""
+    await setup(dut)
+    rng = np.random.default_rng(32)
+    b, d = random_problem(rng, 6, 16)
+    chol = problem_at_p0(b * 2.0 ** 120, d, 2.0 ** -100)
+    p0 = p_at_zero(chol)
+    at_limit = w(p0 * 2.0 ** 64)
+    assert wf(at_limit) == p0 * 2.0 ** 64
+    zero = CholEmulator(b, d * 0.0)
+    for case, p_bits in ((chol, at_limit), (chol, at_limit - 1), (zero, w(2.0 ** -126)),
+                         (zero, w(1.5 * 2.0 ** 100))):
+        out = await run_search(dut, case, p_bits, 6, random.Random(33))
+        assert out["mu"] == 0 and out["repeat"] is None and len(out["started"]) == 1, out
+        pv_bits = evaluate(out["p_search"], out["solver"], 0)["p"]
+        dut._log.info(f"P {wf(p_bits):.4g} p(0) {xf(pv_bits):.4g} at 2^2c: one probe 0")
+        res = await run_scale(dut, p_bits, pv_bits, False)
+        if x_value(pv_bits) == 0:
+            assert res["run"] == 0 and res["scale"] == ust_fp.WIDE_ONE and res["split"] == 0, res
+        else:
+            check_after_search(res, p_bits, pv_bits, False)
+
+
+@cocotb.test()
+async def test_d_shift_from_start(dut):
+    """pwr_d_shift is c from the first cycle of an ordinary search to its end, with mu = 0 and
+    mu > 0, for c = 60, 0 and -50, and again after a search that ran probe 0 twice."""
+    await setup(dut)
+    rng = np.random.default_rng(33)
+    b, d = random_problem(rng, 6, 16, spread_db=20)
+    for p_unit, shift, ratio in ((1.5, -60, 0.6), (1.5, 0, 0.6), (3.5, 50, 0.6), (1.0, -60, 3.0),
+                                 (2.5, 50, 3.0)):
+        _, far, p_far = scaled_pair(b, d, p_unit, shift, ratio)
+        out = await run_search(dut, far, p_far, 6, random.Random(34))
+        assert out["repeat"] is None and (out["mu"] == 0) == (ratio < 1.0), out["mu"]
+        assert out["shifts_seen"] == [-shift] and set(out["shifts"]) == {-shift}, out["shifts"]
+    # a search with a second run, then an ordinary one
+    tiny = problem_at_p0(b * 2.0 ** 120, d, 2.0 ** -100)
+    out = await run_search(dut, tiny, w(p_at_zero(tiny) * 2.0 ** 90), 6, random.Random(35))
+    assert out["repeat"] is not None
+    _, far, p_far = scaled_pair(b, d, 1.5, 30, 3.0)
+    out = await run_search(dut, far, p_far, 6, random.Random(36))
+    assert out["shifts_seen"] == [-30] and set(out["shifts"]) == {-30}, out["shifts_seen"]
+
+
+@cocotb.test()
+async def test_active_search_unchanged(dut):
+    """Searches with mu > 0, and one with probe 0 infeasible, run probe 0 once at c and match the
+    model, also where p(0) is far above P, and the forced check after them uses the true P."""
+    await setup(dut)
+    rng = np.random.default_rng(34)
+    b, d = random_problem(rng, 6, 16, spread_db=20)
+    for p_unit, shift, ratio in ((1.0, -60, 1.0 / 0.3), (2.0, 40, 2.0 ** 10), (1.5, 0, 1.1)):
+        _, far, p_far = scaled_pair(b, d, p_unit, shift, ratio)
+        out = await run_search(dut, far, p_far, 6, random.Random(37))
+        assert out["mu"] > 0 and out["fail"] == 0 and out["repeat"] is None
+        assert out["started"][0][1] == 0 and all(m > 0 for _, m in out["started"][1:])
+        pv_bits = evaluate(out["p_search"], out["solver"], out["mu"])["p"]
+        res = await run_scale(dut, p_far, pv_bits, True)
+        if res["run"]:
+            check_after_search(res, p_far, pv_bits, True)
+        else:
+            assert res["scale"] == ust_fp.WIDE_ONE and res["split"] == 0, res
+    # probe 0 over 2^16 P' is infeasible and goes to the rounds
+    _, far, p_far = scaled_pair(b, d, 1.0, -60, 2.0 ** 17)
+    out = await run_search(dut, far, p_far, 6, random.Random(38))
+    assert out["mu0_inf"] == 1 and out["repeat"] is None
