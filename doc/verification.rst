@@ -829,6 +829,25 @@ Algorithm
      - ``test_pwr.test_scale_after_inactive_search``, ``test_pwr.test_scale_after_active_search``,
        ``test_pwr.test_scale_start_checks``
      - not measured
+   * - a second run of probe 0 at c_0 when 0 < p(0) < 2^-64 P' (p(0) = 2^-100 P' with P near
+       2^-20 and 2^40, p(0) near 2^-300 with P = 2^-126, and p(0) one step below 2^-64 P'), mu = 0
+       with that run's slot, and the check after it with 2^-c_0 up to P 2^2c_0 (two passes for
+       c_0 = 150) and sqrt(P / p) above it
+     - ``test_pwr.test_probe0_repeat``
+     - not measured
+   * - p(0) = 2^-64 P', one step above it, and p(0) = 0 run probe 0 once, and the check after
+       the search applies 2^-c
+     - ``test_pwr.test_probe0_no_repeat``
+     - not measured
+   * - ``pwr_d_shift`` is c from the first cycle of a search to its end (c = 60, 0, -50 and -30,
+       mu = 0 and mu > 0), also in the search after one that ran probe 0 twice, and holds while
+       any probe runs
+     - ``test_pwr.test_d_shift_from_start``
+     - not measured
+   * - searches with mu > 0 (p(0) from 1.1 P to 2^10 P) and one with probe 0 infeasible run
+       probe 0 once at c and match the model, and the forced check after them uses the true P
+     - ``test_pwr.test_active_search_unchanged``
+     - not measured
    * - scale factor from a power of V beyond the wide range, and factors below 2^-126 or at and
        above 2^128 applied in two passes
      - ``test_pwr.test_scale_extended``, ``test_ctl.test_split_scale``
