@@ -333,10 +333,14 @@ and the own-layer entries. These data leave a register in ``ust_mem``, so the ex
 ahead of the writes. The scaled noise power sigma_k^2 2^-2s_k keeps the fraction of sigma_k^2 and
 takes the exponent 127 or 128 by the parity of its own, so it costs no adder. It starts the
 diagonal sums and is the value that replaces a non-positive pivot. On the read ports the factor
-is looked up in the request cycle and registered, 2^-s_k of the layer's user for T and 2^c of
-``ctl_job_p`` for D. The exponent add then lies between the storage's read register and
-``user_t_data`` or ``user_d_data``. No stage or cycle is added, so the pace, the tail after the
-last HV pass and the read latency are those of the unscaled design.
+is registered in the request cycle, 2^-s_k of the layer's user for T and 2^c for D, where c is
+``pwr_d_shift`` from ``ust_pwr`` (signed, 10 bits). The search sets c, which is -floor(e_P / 2)
+of the budget or the c_0 of a second run of probe 0, and may change it between reads. The
+exponent add then lies between the storage's read register and ``user_t_data`` or
+``user_d_data``. A result exponent below 1 gives +0 and one above 254 saturates with the sign of
+the part, which matters for D because c reaches about -64 and +320. No stage or cycle is added,
+so the pace, the tail after the last HV pass and the read latency are those of the unscaled
+design.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +352,7 @@ last HV pass and the read latency are those of the unscaled design.
      - ``mac_t_req``, ``mac_t_layer`` (l), ``mac_t_col`` (q)
      - ``user_t_data``: T[l, q], the entry of layer l on row row0_k + q, zero for q >= N_k
    * - D
-     - ``chol_d_req``, ``chol_d_row`` (l)
+     - ``chol_d_req``, ``chol_d_row`` (l), ``pwr_d_shift`` (c)
      - ``user_d_data``, 128 bits: D[l, layer0_k] 2^c in the low half and D[l, layer0_k + 1] 2^c
        in the high half, zero where D has no entry
 

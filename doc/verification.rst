@@ -764,9 +764,10 @@ Algorithm
    * - the lone single-stream user of the last pair with p_3 W_k above the largest wide value
      - ``test_user.test_lone_user_num_range``
      - not measured
-   * - D read by the solver multiplied by exactly 2^c of P, for P from 2^-126 to near 2^128, with
-       T and the rates unchanged
-     - ``test_user.test_d_budget_scale``
+   * - D read by the solver multiplied by exactly 2^c of ``pwr_d_shift``, taken in the request
+       cycle, for c from -512 to 511 (among them -64, 200 and 320), with a part flushed to +0
+       below the range and saturated above it, against float64 and the format's rules
+     - ``test_user.test_d_shift``
      - not measured
    * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``
      - ``test_user.test_numeric_saturated_pivot``

@@ -82,8 +82,8 @@ class Harness:
         dut.ctl_job_l.value = sum(nstr)
         dut.ctl_job_n.value = sum(nrx)
         dut.ctl_job_thr.value = wide(threshold)
-        # a budget in [1, 4) leaves D unscaled on its read port
-        dut.ctl_job_p.value = wide(1.0)
+        # a zero shift leaves D unscaled on its read port
+        dut.pwr_d_shift.value = 0
         dut.ctl_user_nrx.value = pack(nrx + [0] * pad, NRX_W)
         dut.ctl_user_nstr.value = pack(nstr + [0] * pad, NSTR_W)
         dut.ctl_user_row0.value = pack(row0 + [0] * pad, DIM_W)

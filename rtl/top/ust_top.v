@@ -219,6 +219,7 @@ module ust_top (
   wire [UST_WIDE_W-1:0] pwr_scale;
   wire [UST_WIDE_W-1:0] pwr_scale_second;
   wire pwr_scale_split;
+  wire [9:0] pwr_d_shift;
   wire [UST_SLOT_W-1:0] pwr_x_slot;
   wire pwr_chol_start;
   wire [UST_SLOT_W-1:0] pwr_chol_slot;
@@ -598,7 +599,6 @@ module ust_top (
       .ctl_job_l(ctl_job_l),
       .ctl_job_n(ctl_job_n),
       .ctl_job_thr(ctl_job_thr),
-      .ctl_job_p(ctl_job_p),
       .ctl_user_nrx(ctl_user_nrx),
       .ctl_user_nstr(ctl_user_nstr),
       .ctl_user_row0(ctl_user_row0),
@@ -620,6 +620,7 @@ module ust_top (
       .user_t_data(user_t_data),
       .chol_d_req(chol_d_req),
       .chol_d_row(chol_d_row),
+      .pwr_d_shift(pwr_d_shift),
       .user_d_data(user_d_data),
       .user_done(user_done),
       .user_wsr(user_wsr),
@@ -697,6 +698,7 @@ module ust_top (
       .chol_min_diag(chol_min_diag),
       .chol_trace(chol_trace),
       .chol_max_diag(chol_max_diag),
-      .chol_dnorm(chol_dnorm)
+      .chol_dnorm(chol_dnorm),
+      .pwr_d_shift(pwr_d_shift)
   );
 endmodule

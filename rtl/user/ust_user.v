@@ -7,7 +7,6 @@ module ust_user (
     ctl_job_l,
     ctl_job_n,
     ctl_job_thr,
-    ctl_job_p,
     ctl_user_nrx,
     ctl_user_nstr,
     ctl_user_row0,
@@ -29,6 +28,7 @@ module ust_user (
     user_t_data,
     chol_d_req,
     chol_d_row,
+    pwr_d_shift,
     user_d_data,
     user_done,
     user_wsr,
@@ -54,6 +54,7 @@ module ust_user (
   localparam T_DEPTH = 4 * UST_L_MAX;
   localparam T_ADDR_W = LAYER_W + 2;
   localparam D_W = 2 * CW;
+  localparam D_SHIFT_W = 10;
   localparam FW = UST_WIDE_FRAC_W;
   localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
   localparam [UST_EXP_W-1:0] EXP_ONE = UST_EXP_BIAS;
@@ -99,10 +100,6 @@ module ust_user (
   input [DIM_W-1:0] ctl_job_n;
   /* verilator lint_on UNUSEDSIGNAL */
   input [W-1:0] ctl_job_thr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the exponent of P sets the factor of D
-  input [W-1:0] ctl_job_p;
-  /* verilator lint_on UNUSEDSIGNAL */
   input [3*UST_K_MAX-1:0] ctl_user_nrx;
   input [2*UST_K_MAX-1:0] ctl_user_nstr;
   input [DIM_W*UST_K_MAX-1:0] ctl_user_row0;
@@ -129,6 +126,7 @@ module ust_user (
   input chol_d_req;
   input [UST_LAYER_W-1:0] chol_d_row;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [D_SHIFT_W-1:0] pwr_d_shift;
   output reg [CW-1:0] user_t_data;
   output reg [D_W-1:0] user_d_data;
   output reg user_done;
@@ -172,15 +170,17 @@ module ust_user (
   // x 2^shift, flushing below the wide range and saturating above it
   function [W-1:0] pow2_scale;
     input [W-1:0] x;
-    input [7:0] shift;
+    input [D_SHIFT_W-1:0] shift;
     reg [UST_EXP_W-1:0] exp_in;
-    reg [9:0] exp_out;
+    reg [  D_SHIFT_W:0] exp_out;
     begin
       exp_in  = x[W-2:FW];
-      exp_out = {2'b00, exp_in} + {{2{shift[7]}}, shift};
-      if (exp_in == {UST_EXP_W{1'b0}} || exp_out[9] || exp_out == 10'd0) begin
+      exp_out = {{(D_SHIFT_W + 1 - UST_EXP_W) {1'b0}}, exp_in} + {shift[D_SHIFT_W-1], shift};
+      if (exp_in == {UST_EXP_W{1'b0}} || exp_out[D_SHIFT_W] || exp_out == {(D_SHIFT_W + 1) {1'b0}})
+      begin
         pow2_scale = {W{1'b0}};
-      end else if (exp_in == EXP_SAT || exp_out >= {2'b00, EXP_SAT}) begin
+      end else if (exp_in == EXP_SAT || exp_out >= {{(D_SHIFT_W + 1 - UST_EXP_W) {1'b0}}, EXP_SAT})
+      begin
         pow2_scale = {x[W-1], EXP_SAT, {FW{1'b0}}};
       end else begin
         pow2_scale = {x[W-1], exp_out[UST_EXP_W-1:0], x[FW-1:0]};
@@ -190,7 +190,7 @@ module ust_user (
 
   function [CW-1:0] pow2_scale_complex;
     input [CW-1:0] z;
-    input [7:0] shift;
+    input [D_SHIFT_W-1:0] shift;
     begin
       pow2_scale_complex = {pow2_scale(z[CW-1:W], shift), pow2_scale(z[W-1:0], shift)};
     end
@@ -664,13 +664,14 @@ module ust_user (
   // Rows are scaled by 2^-s_k of their user as they are captured. The memory's read data leave
   // a register, so the exponent add fits ahead of the row buffer writes.
   wire [7:0] load_shift = load_capture_row[2] ? acc_shift_b : acc_shift_a;
+  wire [D_SHIFT_W-1:0] load_shift_wide = {{(D_SHIFT_W - 8) {load_shift[7]}}, load_shift};
   wire [CW*UST_L_MAX-1:0] load_lanes;
   genvar load_lane;
 
   generate
     for (load_lane = 0; load_lane < UST_L_MAX; load_lane = load_lane + 1) begin : g_load_scale
       assign load_lanes[CW*load_lane+:CW] = pow2_scale_complex(
-          mem_user_mem_rdata[CW*load_lane+:CW], load_shift
+          mem_user_mem_rdata[CW*load_lane+:CW], load_shift_wide
       );
     end
   endgenerate
@@ -912,10 +913,11 @@ module ust_user (
   reg t_rd_s1;
   reg d_rd_s1;
   reg [7:0] t_shift_s1;
-  reg [7:0] d_shift_s1;
+  reg [D_SHIFT_W-1:0] d_shift_s1;
 
   // The factor of each read is looked up in the request cycle, so the read data cycle holds
-  // only the exponent add. T leaves scaled by 2^-s_k of the layer's user, D by 2^c of P.
+  // only the exponent add. T leaves scaled by 2^-s_k of the layer's user, D by 2^c of the
+  // search.
   wire [LAYER_W-1:0] t_layer = mac_t_layer[LAYER_W-1:0];
   wire [USER_SEL_W-1:0] t_user = ctl_layer_user[USER_W*t_layer+:USER_SEL_W];
   wire [UST_EXP_W-1:0] t_sigma2_exp = ctl_user_sigma2[W*t_user+FW+:UST_EXP_W];
@@ -958,8 +960,10 @@ module ust_user (
 
   always @(posedge clk) begin
     if (mac_t_req) t_shift_s1 <= half_exp_shift(t_sigma2_exp);
-    if (chol_d_req) d_shift_s1 <= half_exp_shift(ctl_job_p[W-2:FW]);
-    if (t_rd_s1) user_t_data <= pow2_scale_complex(t_rd_data, t_shift_s1);
+    if (chol_d_req) d_shift_s1 <= pwr_d_shift;
+    if (t_rd_s1) begin
+      user_t_data <= pow2_scale_complex(t_rd_data, {{(D_SHIFT_W - 8) {t_shift_s1[7]}}, t_shift_s1});
+    end
     if (d_rd_s1) begin
       user_d_data <= {
         pow2_scale_complex(d_rd_data[D_W-1:CW], d_shift_s1),

@@ -68,7 +68,7 @@ def cwf(bits):
 class Job:
     """Users, their context and an HV matrix rounded to the wide format."""
 
-    def __init__(self, nrx, nstr, alpha, sigma2, thr=0.0, p=1.0):
+    def __init__(self, nrx, nstr, alpha, sigma2, thr=0.0):
         self.nrx = list(nrx)
         self.nstr = list(nstr)
         self.k = len(nrx)
@@ -79,7 +79,6 @@ class Job:
         self.alpha = [wf(w(a)) for a in alpha]
         self.sigma2 = [wf(w(s)) for s in sigma2]
         self.thr = wf(w(thr))
-        self.p = wf(w(p))
         cfg = build()
         assert self.k <= cfg["k_max"] and self.l <= cfg["l_max"] and self.n <= cfg["n_max"]
         assert all(1 <= d <= min(2, n) for n, d in zip(self.nrx, self.nstr))
@@ -97,7 +96,6 @@ class Job:
         dut.ctl_job_l.value = self.l
         dut.ctl_job_n.value = self.n
         dut.ctl_job_thr.value = w(self.thr)
-        dut.ctl_job_p.value = w(self.p)
         pad = cfg["k_max"] - self.k
         dut.ctl_user_nrx.value = pack(self.nrx + [0] * pad, 3)
         dut.ctl_user_nstr.value = pack(self.nstr + [0] * pad, 2)
@@ -355,7 +353,8 @@ def make_job(rng, nrx, nstr, gains=None, snr_db=15.0, thr=0.0):
 async def setup(dut, seed):
     BUILD[0] = BUILDS[len(dut.mem_user_mem_rdata) // 64]
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-    for name in ("ctl_user_start", "mac_t_req", "chol_d_req", "mac_hv_rows", "ctl_user_iter"):
+    for name in ("ctl_user_start", "mac_t_req", "chol_d_req", "mac_hv_rows", "ctl_user_iter",
+                 "pwr_d_shift"):
         getattr(dut, name).value = 0
     dut.mac_t_layer.value = 0
     dut.mac_t_col.value = 0
@@ -819,43 +818,60 @@ async def test_lone_user_num_range(dut):
     dut._log.info(f"W_1 {ref[1]['w'][0, 0].real:.4g}, NUM {num:.3g}, worst {worst:.2e}")
 
 
-def pow2_exponent(p):
-    """c = -floor(e / 2) for e the unbiased binary exponent of p."""
-    return -((math.frexp(p)[1] - 1) // 2)
+D_SHIFT_W = 10
+D_SHIFTS = (1, -1, 63, 64, -64, 65, 127, 128, 200, 320, -126, -150, 511, -512)
+
+
+async def read_d_shifted(dut, layer, shift):
+    """One D read with pwr_d_shift held in the request cycle only, and its opposite after."""
+    dut.chol_d_req.value = 1
+    dut.chol_d_row.value = layer
+    dut.pwr_d_shift.value = shift % (1 << D_SHIFT_W)
+    await FallingEdge(dut.clk)
+    dut.chol_d_req.value = 0
+    dut.pwr_d_shift.value = -shift % (1 << D_SHIFT_W)
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.pwr_d_shift.value = 0
+    return int(dut.user_d_data.value)
 
 
 @cocotb.test()
-async def test_d_budget_scale(dut):
-    """D leaves the read port multiplied by 2^c of the budget P. With P in [1, 4) c = 0 and D
-    is held to float64. For budgets across the wide range every part must then be exactly 2^c
-    times the part read with c = 0, and T and the rates must not move."""
+async def test_d_shift(dut):
+    """D leaves the read port multiplied by 2^pwr_d_shift, taken in the request cycle. At shift
+    zero D is held to float64, and at every other shift each part must be that part times
+    2^shift, rounded by the format's rules: +0 below the range, saturation of its sign above.
+    The shifts reach past the old range of the budget's factor, to +320 and -512."""
     harness = await setup(dut, 16)
     rng = np.random.default_rng(36)
     job = make_job(rng, [2, 3, 1, 4], [2, 1, 1, 2])
     hv, _ = random_hv(rng, job)
-    rates_base = (await one_job(dut, harness, job, hv))[0]["rates"]
+    await one_job(dut, harness, job, hv)
     t_base, d_base = await read_factors(dut, job)
     misses = []
-    budgets = (2.0 ** -100, 1.5 * 2.0 ** -101, 2.0 ** 90, 2.0 ** -126, 1.75 * 2.0 ** 127)
-    for budget in budgets:
-        job.p = budget
-        job.drive(dut)
-        got = await run_iteration(dut, harness, job, hv, 1)
-        t_got, d_got = await read_factors(dut, job)
-        c = pow2_exponent(budget)
+    kinds = dict(flushed=0, saturated=0, scaled=0)
+    for shift in D_SHIFTS:
         for layer in range(job.l):
+            got = await read_d_shifted(dut, layer, shift)
             for part in range(4):
                 base = d_base[layer] >> (32 * part) & 0xFFFF_FFFF
-                bits = d_got[layer] >> (32 * part) & 0xFFFF_FFFF
-                want = w(math.ldexp(wf(base), c))
+                bits = got >> (32 * part) & 0xFFFF_FFFF
+                want = w(math.ldexp(wf(base), shift))
+                if base >> 23 & 0xFF:
+                    kind = ("flushed" if want == 0 else "saturated" if want >> 23 & 0xFF == 0xFF
+                            else "scaled")
+                    kinds[kind] += 1
                 if bits != want:
-                    misses.append(f"P {budget!r} (c {c}): D row {layer} part {part} "
-                                  f"{bits:#010x}, not {want:#010x}")
-        if t_got != t_base or got["rates"] != rates_base:
-            misses.append(f"P {budget!r}: T or the rates moved")
+                    misses.append(f"shift {shift}: D row {layer} part {part} {bits:#010x}, "
+                                  f"not {want:#010x}")
+    t_again, d_again = await read_factors(dut, job)
+    if t_again != t_base or d_again != d_base:
+        misses.append("T or D at shift zero moved after the shifted reads")
     for miss in misses:
         dut._log.error(miss)
-    assert not misses, f"{len(misses)} misses of D 2^c"
+    dut._log.info(f"non-zero parts by result: {kinds}")
+    assert min(kinds.values()) > 0, f"some result kind was never reached: {kinds}"
+    assert not misses, f"{len(misses)} misses of D 2^shift"
 
 
 @cocotb.test()
