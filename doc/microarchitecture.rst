@@ -298,7 +298,11 @@ is replaced by the scaled sigma_k^2 as it leaves the core's adder, and a pivot t
 kept. Either sets ``user_numeric``. Only the second to fourth pivots can be replaced, because the
 first is always positive (interface specification, "Iteration i"), but all four are tested for
 saturation. The first pivot is recognised as the sum written to register R00, which no other
-instruction writes. T and D may be read from the ``user_done`` cycle on. ``ust_user`` first looks
+instruction writes. The lone form forms NUM = p_3 W_k, which can saturate while W_k, L_k, Z_k and
+T_k lie in range (for instance when p_3 and W_k are both near 2^64 times the scaled noise power),
+and T_k is then lost. Its sum carries column 1 in the program word, and a saturated result of an
+add so marked also sets ``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k,
+but it adds 14 cycles to the lone form, more than the tail after the last HV pass allows. T and D may be read from the ``user_done`` cycle on. ``ust_user`` first looks
 at ``mac_hv_rows`` two cycles after its start, by which time ``ust_mac`` has cleared the count.
 
 A core issues at most one instruction a cycle, for one user of its group, and reads both operands

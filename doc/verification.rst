@@ -772,6 +772,12 @@ Algorithm
    * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``
      - ``test_user.test_numeric_saturated_pivot``
      - not measured
+   * - the lone single-stream user's NUM = p_3 W_k above the largest wide value with W_k and T_k in
+       range (K = 2, N = (1, 4), d = (1, 1), sigma^2 = 2, the own layer on rows 0 to 2 at an SNR
+       of 2^64 and the other layer on row 3 at an INR of 2^64), ``NUMERIC``, with the rates, D and
+       the other user's T held to float64
+     - ``test_user.test_lone_user_num_saturates``
+     - not measured
    * - first pivot of C_k for d_k = 2 without cancellation
      - ``test_user.test_aligned_rows``
      - not measured

@@ -376,7 +376,7 @@ module ust_user_core (
   (* keep *) reg [FW-1:0] mul_ir_b_cross_s1;
   reg cadd_vld_s1;
   reg cadd_piv_s1;
-  reg cadd_piv0_s1;
+  reg cadd_check_s1;
   reg [PHYS_W-1:0] cadd_dst_s1;
   reg [CW-1:0] cadd_a_s1;
   reg [CW-1:0] cadd_b_s1;
@@ -396,7 +396,7 @@ module ust_user_core (
   reg [PHYS_W*UST_CMUL_LAT-1:0] cmul_dst_pipe;
   reg [UST_ADD_LAT-1:0] cadd_vld_pipe;
   reg [UST_ADD_LAT-1:0] cadd_piv_pipe;
-  reg [UST_ADD_LAT-1:0] cadd_piv0_pipe;
+  reg [UST_ADD_LAT-1:0] cadd_check_pipe;
   reg [PHYS_W*UST_ADD_LAT-1:0] cadd_dst_pipe;
   reg [UST_RSQRT_LAT-1:0] rsq_vld_pipe;
   reg [PHYS_W*UST_RSQRT_LAT-1:0] rsq_dst_pipe;
@@ -407,7 +407,7 @@ module ust_user_core (
   wire [PHYS_W-1:0] cmul_out_dst = cmul_dst_pipe[PHYS_W*UST_CMUL_LAT-1-:PHYS_W];
   wire cadd_wb = cadd_vld_pipe[UST_ADD_LAT-1];
   wire cadd_out_piv = cadd_piv_pipe[UST_ADD_LAT-1];
-  wire cadd_out_piv0 = cadd_piv0_pipe[UST_ADD_LAT-1];
+  wire cadd_out_check = cadd_check_pipe[UST_ADD_LAT-1];
   wire [PHYS_W-1:0] cadd_out_dst = cadd_dst_pipe[PHYS_W*UST_ADD_LAT-1-:PHYS_W];
   wire rsq_wb = rsq_vld_pipe[UST_RSQRT_LAT-1];
   wire [PHYS_W-1:0] rsq_out_dst = rsq_dst_pipe[PHYS_W*UST_RSQRT_LAT-1-:PHYS_W];
@@ -421,9 +421,10 @@ module ust_user_core (
   wire [CTX_W-1:0] cadd_out_ctx = cadd_out_dst[PHYS_W-1:RF_ADDR_W];
   wire [CW-1:0] cadd_wb_data = cadd_fix ? bank_sigma[CW*cadd_out_ctx+:CW] : cadd_y;
 
-  // Any pivot of the scaled R', the first included, that saturates is flagged but kept. The
-  // first pivot is the sum that lands in R00, which no other instruction writes.
-  wire cadd_sat = (cadd_out_piv || cadd_out_piv0) && (cadd_y[W-2:FW] == {UST_EXP_W{1'b1}});
+  // Any pivot of the scaled R', the first included, that saturates is flagged but kept, and so
+  // is a sum whose instruction carries column 1, the lone user's NUM. The first pivot is the sum
+  // that lands in R00, which no other instruction writes.
+  wire cadd_sat = (cadd_out_piv || cadd_out_check) && (cadd_y[W-2:FW] == {UST_EXP_W{1'b1}});
 
   // A result is taken from its unit in the cycle it is written back, so that an instruction
   // waiting on it issues one cycle earlier.
@@ -654,7 +655,7 @@ module ust_user_core (
     cadd_a_s1 <= ins_cadd ? rf_read_a : {CW{1'b0}};
     cadd_b_s1 <= ins_cadd ? rf_read_b_signed : {CW{1'b0}};
     cadd_piv_s1 <= ins_piv;
-    cadd_piv0_s1 <= (ins_dst == RG_R00);
+    cadd_check_s1 <= (ins_dst == RG_R00) || ins_col[0];
     cadd_dst_s1 <= ins_pd;
     rsq_a_s1 <= ins_rsq ? rf_read_a[W-1:0] : {W{1'b0}};
     rsq_dst_s1 <= ins_pd;
@@ -667,7 +668,7 @@ module ust_user_core (
 
     cmul_dst_pipe <= {cmul_dst_pipe[PHYS_W*(UST_CMUL_LAT-1)-1:0], cmul_dst_s1};
     cadd_piv_pipe <= {cadd_piv_pipe[UST_ADD_LAT-2:0], cadd_piv_s1};
-    cadd_piv0_pipe <= {cadd_piv0_pipe[UST_ADD_LAT-2:0], cadd_piv0_s1};
+    cadd_check_pipe <= {cadd_check_pipe[UST_ADD_LAT-2:0], cadd_check_s1};
     cadd_dst_pipe <= {cadd_dst_pipe[PHYS_W*(UST_ADD_LAT-1)-1:0], cadd_dst_s1};
     rsq_dst_pipe <= {rsq_dst_pipe[PHYS_W*(UST_RSQRT_LAT-1)-1:0], rsq_dst_s1};
     log_dst_pipe <= {log_dst_pipe[PHYS_W*(UST_LOG2_LAT-1)-1:0], log_dst_s1};

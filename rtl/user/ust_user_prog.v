@@ -704,7 +704,7 @@ module ust_user_prog (
       9'd303: prog_word = {OP_CADD, F_NEG | F_D1 | F_SLOT0, 2'd0, 6'd17, 6'd17, 6'd53};
       9'd304: prog_word = {OP_CADD, F_NEG | F_D1 | F_SLOT0, 2'd0, 6'd39, 6'd39, 6'd54};
       9'd305: prog_word = {OP_CMUL, F_D1 | F_SLOT0, 2'd0, 6'd53, 6'd24, 6'd19};
-      9'd306: prog_word = {OP_CADD, F_D1 | F_SLOT0, 2'd0, 6'd37, 6'd55, 6'd36};
+      9'd306: prog_word = {OP_CADD, F_D1 | F_SLOT0, 2'd1, 6'd37, 6'd55, 6'd36};
       9'd307: prog_word = {OP_CMUL, F_D1 | F_SLOT0, 2'd0, 6'd51, 6'd13, 6'd13};
       9'd308: prog_word = {OP_CMUL, F_D1 | F_SLOT0, 2'd0, 6'd54, 6'd32, 6'd17};
       9'd309: prog_word = {OP_CMUL, F_CONJ | F_D1 | F_SLOT0, 2'd0, 6'd55, 6'd39, 6'd32};

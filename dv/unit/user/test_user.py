@@ -818,6 +818,37 @@ async def test_lone_user_num_range(dut):
     dut._log.info(f"W_1 {ref[1]['w'][0, 0].real:.4g}, NUM {num:.3g}, worst {worst:.2e}")
 
 
+@cocotb.test()
+async def test_lone_user_num_saturates(dut):
+    """The range audit's case, in which the lone single-stream user's NUM = p_3 W_1 passes the
+    wide range while W_1, L_1, Z_1 and T_1 stay inside it. K = 2, N = (1, 4), d = (1, 1),
+    sigma^2 = 2 and alpha = 1. User 1's own layer lies on its rows 0 to 2 at an SNR of 2^64 and
+    user 0's layer on its row 3 at an INR of 2^64. NUMERIC must be set. The rates, D and user 0's
+    T are held to float64, and T_1, which the saturated NUM leaves wrong, is logged only."""
+    harness = await setup(dut, 18)
+    rng = np.random.default_rng(38)
+    job = Job([1, 4], [1, 1], [1.0, 1.0], [2.0, 2.0])
+    hv = np.zeros((5, 2), dtype=complex)
+    hv[0] = [0.75 - 0.5j, 0.25 + 0.5j]
+    level = math.sqrt(2.0 ** 64 * job.sigma2[1])
+    phases = np.exp(2j * math.pi * rng.random(4))
+    hv[1:4, 1] = level * phases[:3]
+    hv[4, 0] = level * phases[3]
+    hv = round_hv(hv)
+    ref, _ = user_reference(job, hv)
+    low = np.linalg.cholesky(interference(job, hv, 1))
+    num = low[3, 3].real ** 2 * ref[1]["w"][0, 0].real
+    assert num > WIDE_MAX > ref[1]["w"][0, 0].real, f"NUM {num:.3g}, W_1 {ref[1]['w'][0, 0]:.3g}"
+    job.drive(dut)
+    got = await run_iteration(dut, harness, job, hv, 1)
+    assert solo(job, got["where"], 1), f"user 1 ran at {got['where'][1]}"
+    for k in range(job.k):
+        assert rate_ok(got["rates"][k], ref[k]["rate"]), (k, got["rates"][k], ref[k]["rate"])
+    await check_factors(dut, job, ref, skip_t_users=(1,))
+    assert got["numeric"] == 1, "the saturated NUM of the lone user is not flagged"
+    dut._log.info(f"NUM {num:.3g}, W_1 {ref[1]['w'][0, 0].real:.4g}")
+
+
 D_SHIFT_W = 10
 D_SHIFTS = (1, -1, 63, 64, -64, 65, 127, 128, 200, 320, -126, -150, 511, -512)
 

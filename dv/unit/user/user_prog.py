@@ -90,8 +90,9 @@ def cmul(dst, a, b, conj=0, d2=0, d1=0, note=""):
     emit(OP_CMUL, dst, a, b, conj=conj, d2=d2, d1=d1, note=note)
 
 
-def cadd(dst, a, b, neg=0, piv=0, d2=0, d1=0, note=""):
-    emit(OP_CADD, dst, a, b, neg=neg, piv=piv, d2=d2, d1=d1, note=note)
+def cadd(dst, a, b, neg=0, piv=0, d2=0, d1=0, check=0, note=""):
+    """check sets column 1, which makes the core flag a saturated sum as NUMERIC."""
+    emit(OP_CADD, dst, a, b, neg=neg, piv=piv, d2=d2, d1=d1, col=check, note=note)
 
 
 def rsq(dst, a, d2=0, d1=0, note=""):
@@ -205,6 +206,8 @@ def user_section(lone):
     # W itself is summed as (1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |x_3|^2 g_3^2, and D as
     # sqrt(alpha) W rsqrt(W), because NUM g_3^2 and the scale above come to 1 for Z = 0 only
     # within the rounding of rsqrt(p_3), and r and D must then be exact.
+    # NUM can saturate while W and T are in range, when p_3 and W are both large. Its sum is then
+    # flagged as NUMERIC, because T is lost.
     if lone:
         for a in range(3):
             t = tmp()
@@ -212,7 +215,7 @@ def user_section(lone):
             cadd(S012, ONE if a == 0 else S012, t, d1=1)
         t = tmp()
         cmul(t, R[(3, 3)], S012, d1=1)
-        cadd(NUM, t, Q3, d1=1)
+        cadd(NUM, t, Q3, d1=1, check=1)
         rsq(HSN, NUM, d1=1)
         cmul(SP3, R[(3, 3)], G[3], d1=1)
         cmul(HS, HSN, SP3, d1=1)
