@@ -646,7 +646,8 @@ value, scaled or not, leaves the wide range.
 - A search that ends at mu = 0 with 0 < p(0) < 2^-64 P would leave X far below the scale that c
   gives it. Probe 0 then runs once more with c replaced by c_0 = -floor(e_0 / 2), for e_0 the
   unbiased exponent of p(0), so that p(0) 2^2c_0 lies in [1, 4). The search ends with mu = 0 and
-  the X of that run, and the scale check of step 7 uses c_0 in place of c.
+  the X of that run, and the scale check of step 7 uses c_0 in place of c. When that run is
+  infeasible, the search fails as at an infeasible final probe (step 4 of Multiplier search).
 
 Algorithm
 ---------

@@ -803,11 +803,12 @@ module ust_pwr (
         ST_PROBE0_WAIT: begin
           if (ev_finish) begin
             pwr_feas0 <= ev_feasible;
-            // the repeated run ends the search whatever its p
+            // the repeated run ends the search whatever its p, failed when infeasible
             if (ev_ok || pwr_repeat) begin
               pwr_mu_zero <= 1'b1;
-              pwr_state   <= (ev_tiny && !pwr_repeat) ? ST_REPEAT : ST_DONE;
-              pwr_x_slot  <= {SLOT_W{1'b0}};
+              pwr_search_fail <= pwr_repeat && !ev_feasible;
+              pwr_state <= (ev_tiny && !pwr_repeat) ? ST_REPEAT : ST_DONE;
+              pwr_x_slot <= {SLOT_W{1'b0}};
             end else begin
               pwr_mu0_infeasible <= !ev_feasible;
               pwr_state <= ST_ARITH;
