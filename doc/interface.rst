@@ -428,8 +428,8 @@ Status word
      - reject reason, zero otherwise
    * - 16
      - NUMERIC
-     - a non-positive pivot of some R'_k was replaced by sigma_k^2, or a pivot of some scaled
-       R'_k saturated (Number formats)
+     - a non-positive pivot of some R'_k was replaced by sigma_k^2, or a value of step 2 of some
+       user saturated (Number formats)
    * - 17
      - NONMONOTONE
      - the sum-rate guard stopped the job and the earlier V was emitted
@@ -632,9 +632,10 @@ value, scaled or not, leaves the wide range.
   rate are unchanged, and the factored matrix is R'_k 2^-2s_k. Every value of step 2 is then that
   of a job whose noise power lies in [1, 4), and stays in range while the power that user k
   receives of every layer is below 2^60 times its noise power and no pivot is replaced. Beyond
-  that, values saturate by the rules above. A pivot of the scaled R'_k that
-  saturates sets NUMERIC (Status word). Its reciprocal square root is +0, as for any saturated
-  value.
+  that, values saturate by the rules above. A pivot of the scaled R'_k that saturates sets
+  NUMERIC (Status word), and its reciprocal square root is +0, as for any saturated value. A
+  single-stream user beyond that range can also saturate a product that the unit forms for T_k
+  alone, which then sets NUMERIC too and leaves T_k zero.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
   P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
   P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
