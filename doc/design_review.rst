@@ -435,7 +435,8 @@ squares of the search then left the wide range. The first two rows below are tho
 change they led to holds the sums of squares and the search's scalars in the extended format, with
 a scale factor outside the wide range applied in two passes. The change was then reviewed from the
 requirements, the interface specification and the microarchitecture alone, by working extreme but
-legal jobs through it. Its cases are the rows R1 to R3, which the change does not close.
+legal jobs through it. Its cases are the rows R1 to R3, which the change did not close. R1 and R2
+are closed by the scaling of the next section.
 
 .. list-table::
    :header-rows: 1
@@ -474,19 +475,16 @@ legal jobs through it. Its cases are the rows R1 to R3, which the change does no
        its top quarter, the final X is zero and V_2 = G^H X = 0 with mu > 0. With P = sigma^2 =
        2^-124 only part of X flushes, and the WSR after the update is 5% low.
      - high
-     - None in this revision. X is held in the wide format, like every stored row of the solver.
-       A fix would scale D by an exact power of two near 1 / sqrt(P) and remove it from V in the
-       scale pass, or at least make a flush of a nonzero part of Y or X mark the probe
-       infeasible. Listed in the known issues.
-     - none
+     - Fixed by the solver's scaling of D by 2^c (row P4 below).
+     - ``test_range_solver`` (row P4)
    * - R2
      - M = 4, two single-stream users, rows near 2^-10, sigma^2 = 2^107, alpha_k = 2^127,
        P = 1.5 2^127. At the root of p(mu) = P, ||Y||_F^2 is 2^128.2 with no element of A, Y or X
        above 2^64, but a norm above the largest wide value makes a probe infeasible, so every
        probe fails and the job ends with SEARCH_FAIL and V_1.
      - medium
-     - Not changed. The outcome is flagged, and the rule keeps the fallback bounds of probe 0
-       where ||X_0||_F^2 is that large. Listed in the known issues.
+     - Closed by the solver's scaling (row P4 below): the rule now reads the norms times 2^2c,
+       and a feasible probe has a scaled ||Y||_F^2 of at most 2^18, so such jobs complete.
      - ``test_range.test_norm_above_range_in_scaled_range`` (norms above the wide range with
        the channel at 2^-40 and P = 2^80, and with the channel at 2^-110 and P = 2^100, held
        times 2^2c, so both jobs complete).
@@ -499,6 +497,138 @@ legal jobs through it. Its cases are the rows R1 to R3, which the change does no
      - None in this revision. The diagonal of B is a wide value, and the absent-layer rule follows
        it. A fix would normalise the weights by a common power of two and scale a warm start up
        toward P as well as down. Listed in the known issues.
+     - none
+
+Scaled user unit and solver
+---------------------------
+
+After the change above, legal jobs high or low in the exponent range still lost a user, a rate
+or the precoder in three places: products of unscaled rows in the user unit, R'_k itself above
+the wide range, and X in the solver's rows (R1). The change that followed multiplies each user's
+rows of HV by 2^-s_k and sigma_k^2 by 2^-2s_k as they enter the user unit, and the solver's
+right-hand side D by 2^c with c taken from P, as the section Number formats of the interface
+specification states. It was then reviewed from the requirements and the specification alone, by
+working extreme but legal jobs through it, and the user unit's microprogram, the lane array and
+the solver were read for products that can still leave the wide range while the quantities they
+form do not. Rows P1 to P4 are the cases that led to the change, rows Q1 to Q10 those of the
+review and the reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - M = 6, a two-row and a one-row single-stream user, rows at 2^65, sigma^2 near 8e36,
+       P = 0.435. The lone single-stream form forms the last pivot of R'_k times W_k, which
+       saturates near 5.7e38, so T_k and that user's column of V are zero while W_k and the rate
+       are right.
+     - high
+     - The user unit works on the scaled rows and noise, so that product is bounded by the
+       scaled noise times (1 + INR)(1 + SNR).
+     - ``test_range_user.test_lone_user_noise_times_weight_above_range`` in both builds;
+       ``test-user`` ``test_lone_user_num_range``
+   * - P2
+     - A four-row user whose row 3 of HV lies near 2^64. Its square, the lone form's sum and W_k
+       saturate, and WSR_1 reads as saturation.
+     - high
+     - As P1.
+     - ``test_range_user.test_four_row_user_square_above_range`` in both builds
+   * - P3
+     - Two two-stream users with sigma^2 near 1e38 and rows at 2^66 to 2^68. R'_k reaches 3e39,
+       above the wide range, its pivots saturate, their reciprocal square roots are +0, and every
+       rate and the emitted V are zero with status OK.
+     - high
+     - As P1. The factored matrix is R'_k 2^-2s_k, and a saturated pivot of it sets NUMERIC.
+     - ``test_range_user.test_interference_above_range`` in both builds; ``test-user``
+       ``test_noise_range_ends`` and ``test_numeric_saturated_pivot``
+   * - P4
+     - R1, and the jobs of an ordinary channel raised by 2^60 or 2^62 with P lowered by 2^120 or
+       2^124. X lies near 2^-120 and its smaller parts flush, so mu, the rates and the emitted V
+       follow the flushed values (or the guard stops the job).
+     - high
+     - The solver takes D times 2^c, c = -floor(e_P / 2), so X is held near the reciprocal of G's
+       scale. The search compares with P 2^2c, and the scale check after the search removes 2^c.
+     - ``test_range_solver.test_solver_x_near_bottom_s62``, ``test_solver_x_near_bottom_s60``,
+       ``test_scaled_job_keeps_its_outcome`` and ``test_inactive_constraint_far_budget`` in both
+       builds; ``test-pwr`` ``test_budget_scaled``, ``test_scale_after_inactive_search``,
+       ``test_scale_start_checks`` and ``test_scale_after_active_search``
+   * - Q1
+     - M = 4, two single-stream users, sigma^2 = 2^-126, interference near 2^4, P = 1. The
+       scaled R'_k is near 2^130, its first pivot saturates and the user's rate and column of V
+       are zero, where the unscaled R'_k was held.
+     - medium
+     - Not changed. The outcome is flagged by NUMERIC, and the specification states the range
+       (every layer below 2^60 times the noise). Listed in the known issues.
+     - ``test_range_user.test_scaled_pivot_saturates_numeric`` in both builds
+   * - Q2
+     - M = 4, one user, sigma^2 = 2^-60, rows near 2^29, a warm start of power 2^-100 and
+       P = 2^40. The search ends at mu = 0 with p(0) near 2^-100, so X 2^c lies near 2^-130 and
+       flushes, and V_2 is zero with status OK (NONMONOTONE with I = 2).
+     - high
+     - Probe 0 runs once more with the scale taken from p(0) when 0 < p(0) < 2^-64 P, and that
+       run's X and scale are used. An infeasible second run fails the search.
+     - ``test_range_solver.test_second_run_lone_user`` and ``test_second_run_two_users`` in both
+       builds; ``test-pwr`` ``test_probe0_repeat`` and ``test_probe0_no_repeat``
+   * - Q3
+     - alpha_k = 2^-126 and sigma^2 = 1.5 2^127 with rows at 2^126. T_k is near 2^-127, below
+       the wide range, so it flushes as it leaves the unit, the layer is absent and V is zero.
+     - medium
+     - Not changed. T_k itself lies below the wide range. Same family as R3, listed with it.
+     - none
+   * - Q4
+     - The README's statement that a job keeps its outcome when its channel is scaled by 2^s and
+       its budget by 2^-2s. B and mu scale by 2^2s, so at s = 62 a job whose B or mu_hi reaches
+       16 at s = 0 saturates, and at s = -60 the Gram products lie near 2^-126 and flush.
+     - medium
+     - The README states the statement's range (while G, B and mu stay inside the wide range).
+     - ``test_range_solver.test_scaled_job_keeps_its_outcome`` (s = 0, 30, 60, 62 and -60)
+   * - Q5
+     - One user with an SNR of 2^255. W_k saturates, and the rate reads as saturation.
+     - low
+     - Not changed. W_k itself lies above the wide range, outside the range the specification
+       states. Listed in the known issues.
+     - none
+   * - Q6
+     - The pass at mu = 0 decided by a factor that rounds to one instead of by p against
+       P 2^2c, which differs from the earlier rule for p near P.
+     - low
+     - The check compares p with P 2^2c exactly and uses 2^-c when p is not above it.
+     - ``test-pwr`` ``test_scale_after_inactive_search``
+   * - Q7
+     - The bit-for-bit claim assumed that scaled values never flush where unscaled ones do not,
+       and that the reciprocal square root follows an even power of two exactly.
+     - low
+     - The specification states both: the claim holds except where a value, scaled or not,
+       leaves the range, and the reciprocal square root rule includes the even-power property.
+     - ``test-lib`` (the even-power test of the reciprocal square root)
+   * - Q8
+     - K = 2, N = (1, 4), d = (1, 1), sigma^2 = 2, user 1's own layer at an SNR of 2^64 and user
+       0's layer on its row 3 at an INR of 2^64. The lone form's product of the last pivot and
+       W_k saturates, and T_1 is zero with no flag.
+     - medium
+     - NUMERIC is set when that product saturates. Scaling it exactly lengthens the lone form from
+       160 to 174 cycles and the tail past its 250 cycles, so it was not done. Listed in the
+       known issues.
+     - ``test-user`` ``test_lone_user_num_saturates``
+   * - Q9
+     - M = 4, K = 2, N = (2, 1), sigma^2 = 2^-80, P = 2^-80, rows of user 0 [2^89, 0, +-1, 0] and a
+       warm start near 2^-40. T_0 cancels the strong part common to both rows, so the real
+       products of G = T H saturate where G is near 2^41, G and B saturate, and the job ends with
+       SEARCH_FAIL.
+     - medium
+     - Not changed (the lane array forms each real product at the wide range). The outcome is
+       flagged. Listed in the known issues.
+     - none
+   * - Q10
+     - A replaced pivot of R'_k: with 16 nearly collinear layers near 2^40, values of the user unit
+       reach 2^132, below the stated 2^60 per layer.
+     - low
+     - The specification's range statement requires that no pivot is replaced.
      - none
 
 Accuracy reference
