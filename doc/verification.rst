@@ -679,6 +679,11 @@ Arithmetic
        within 2 ulp over every exponent, both agreeing with the wide units on widened operands
      - ``test_lib.test_mul_xx``, ``test_lib.test_rsqrt_x``
      - branch coverage of ``ust_fp_mul``, ``ust_fp_rsqrt``
+   * - the reciprocal square root of x 4^k is exactly 2^-k times that of x, for k of both signs
+       with x and x 4^k anywhere in the range and next to both of its ends, in the wide and the
+       extended unit and for the root of the solver's reciprocal unit
+     - ``test_lib.test_rsqrt_power_of_four``
+     - not measured
    * - log2 within its bound
      - ``test_lib.test_log2``
      - branch coverage of ``ust_fp_log2``

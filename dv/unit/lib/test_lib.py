@@ -711,6 +711,78 @@ async def test_rsqrt_x(dut):
     assert count > 0 and not errors
 
 
+def power_four_pairs(rng, top, count):
+    """(x, k, x 4^k) with both exponent fields from 1 to top, k never zero."""
+    pairs = []
+
+    def add(exp, frac, k):
+        if k != 0 and 1 <= exp + 2 * k <= top:
+            pairs.append((exp, frac, k))
+            return True
+        return False
+
+    # the ends of the range, next to each other and across the whole range
+    ends = (1, 2, 3, 4, top - 3, top - 2, top - 1, top)
+    for exp in ends:
+        for frac in (0, 1, 0x40_0000, 0x7F_FFFF, rng.getrandbits(23)):
+            for k in (-2, -1, 1, 2):
+                add(exp, frac, k)
+            far = top - ((top - exp) & 1) if exp < top // 2 else 1 + ((exp - 1) & 1)
+            add(exp, frac, (far - exp) // 2)
+    taken = 0
+    while taken < count:
+        exp = rng.randint(1, top)
+        if rng.random() < 0.2:
+            k = rng.choice([-3, -2, -1, 1, 2, 3])
+        else:
+            k = (rng.randint(1, top) - exp) // 2
+        taken += add(exp, rng.getrandbits(23), k)
+    return pairs
+
+
+@cocotb.test()
+async def test_rsqrt_power_of_four(dut):
+    """rsqrt(x 4^k) is exactly 2^-k rsqrt(x), on the wide root, the extended one and the root of
+    the reciprocal unit, from the unit's own outputs."""
+    rng = random.Random(67)
+    units = [
+        ("ust_fp_rsqrt", dut.rsqrt_a, dut.rsqrt_y, RSQRT_LAT, 254, 8),
+        ("ust_fp_rsqrt, extended", dut.rsqrtx_a, dut.rsqrtx_y, RSQRT_LAT, lib_ref.X_SAT_EXP - 1,
+         lib_ref.X_EXP_W),
+        ("ust_fp_recip_rsqrt", dut.rr_a, dut.rr_r, RECIP_RSQRT_LAT, 254, 8),
+    ]
+    await start(dut)
+    failures = 0
+    for name, port_a, port_y, latency, top, exp_w in units:
+        pairs = power_four_pairs(rng, top, 3000)
+        word = [(exp << 23) | frac for exp, frac, _ in pairs]
+        scaled = [((exp + 2 * k) << 23) | frac for exp, frac, k in pairs]
+        results = await stream(dut, [port_a], [port_y], [(a,) for a in word + scaled], latency)
+        base = [y for (y,) in results[:len(pairs)]]
+        moved = [y for (y,) in results[len(pairs):]]
+        exp_mask = (1 << exp_w) - 1
+        errors = []
+        for a, b, (_, _, k), y, y_scaled in zip(word, scaled, pairs, base, moved):
+            exp_y = (y >> 23) & exp_mask
+            if y >> (23 + exp_w) or not 1 <= exp_y <= exp_mask - 1:
+                errors.append(f"rsqrt({a:#x}) = {y:#x} is not a positive finite value")
+                continue
+            if not 1 <= exp_y - k <= exp_mask - 1:
+                errors.append(f"rsqrt({a:#x}) = {y:#x} times 2^{-k} leaves the range")
+                continue
+            want = ((exp_y - k) << 23) | (y & 0x7F_FFFF)
+            if y_scaled != want:
+                errors.append(f"rsqrt({b:#x}) = {y_scaled:#x}, 2^{-k} rsqrt({a:#x}) = {want:#x}")
+        signs = sum(k < 0 for _, _, k in pairs), sum(k > 0 for _, _, k in pairs)
+        dut._log.info(f"{name}: {len(pairs)} pairs ({signs[0]} with k < 0, {signs[1]} with k > 0), "
+                      f"{len(errors)} failures")
+        for line in errors[:20]:
+            dut._log.error(f"{name}: {line}")
+        assert len(pairs) >= 3000
+        failures += len(errors)
+    assert failures == 0, f"{failures} pairs are not exact multiples"
+
+
 @cocotb.test()
 async def test_add_x(dut):
     rng = random.Random(43)
