@@ -861,6 +861,12 @@ Algorithm
        c_0 = 150) and sqrt(P / p) above it
      - ``test_pwr.test_probe0_repeat``
      - not measured
+   * - an infeasible second run of probe 0 fails the search with mu = 0 and that run's slot and
+       leaves ``MU0_INFEASIBLE`` clear, and the check after it is a start check without 2^-c_0.
+       The run fails by ||X||_F^2 near 2^134 at c_0, found by the search alone and with
+       ``chol_infeasible``, and by a saturated element that only the solver flags.
+     - ``test_pwr.test_probe0_repeat_infeasible``
+     - not measured
    * - p(0) = 2^-64 P', one step above it, and p(0) = 0 run probe 0 once, and the check after
        the search applies 2^-c
      - ``test_pwr.test_probe0_no_repeat``

@@ -291,6 +291,15 @@ def repeat_shift(p0_bits, p_search_bits, shift):
     return -(x_exponent(p0 * Fraction(2) ** (-2 * shift)) // 2)
 
 
+def repeat_feasible(chol, p_search_bits, shift, repeat):
+    """The second run of probe 0 at c_0, against 2^16 P 2^2c_0 and the saturation rule."""
+    res = chol.shifted(repeat).solve(0)
+    if res["infeasible"] or x_over(res["ynorm"]) or x_over(res["xnorm"]):
+        return False
+    budget = ust_fp.value(p_search_bits) * Fraction(2) ** (2 * (repeat - shift) + 16)
+    return x_value(res["ynorm"]) <= budget
+
+
 def search_reference(p_bits, rounds, chol, lo_bits, hi_bits):
     """Rounds and final probe from a given bracket, on the wide bit patterns."""
     probes = []
@@ -389,7 +398,9 @@ async def run_search(dut, chol, p_bits, rounds, rng, max_inflight=3, delay=(40, 
     if probe0["ok"]:
         repeat = repeat_shift(probe0["p"], p_bits, shift)
         out["repeat"] = repeat
-        assert mu == 0 and out["mu0_inf"] == 0 and out["fail"] == 0
+        # an infeasible second run fails the search, still with mu = 0 and that run's X
+        fail = repeat is not None and not repeat_feasible(chol, p_bits, shift, repeat)
+        assert mu == 0 and out["mu0_inf"] == 0 and out["fail"] == int(fail), (out["fail"], fail)
         if repeat is None:
             assert len(port.started) == 1, "rounds ran although mu = 0 met the budget"
             assert shifts_seen == [shift], shifts_seen
@@ -1033,6 +1044,78 @@ async def test_probe0_repeat(dut):
             check_after_repeat(res, p_bits, pv_bits, c0)
             out = await run_search(dut, chol, p_bits, 6, random.Random(32))
             assert out["repeat"] == c0
+
+
+class FlaggedRepeat(CholEmulator):
+    """A solver that flags a saturated element in the run at one shift, with its norms finite."""
+
+    flagged = None
+
+    def shifted(self, shift):
+        other = super().shifted(shift)
+        other.flagged = self.flagged
+        return other
+
+    def solve(self, mu_bits):
+        res = super().solve(mu_bits)
+        return dict(res, infeasible=True) if self.shift == self.flagged else res
+
+
+def narrow_gram(rng, size, scale, spread):
+    """A Gram matrix with its eigenvalues from scale down to spread times scale."""
+    q, _ = np.linalg.qr(rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size)))
+    eig = scale * np.geomspace(1.0, spread, size)
+    return (q * eig) @ q.conj().T
+
+
+@cocotb.test()
+async def test_probe0_repeat_infeasible(dut):
+    """An infeasible second run of probe 0 fails the search with mu = 0 and that run's slot, and
+    the check after it is a start check that does not apply 2^-c_0.
+
+    The run fails by ||X||^2 above the wide range at c_0 (found by the search alone, and by both),
+    and by a saturated element that only the solver flags."""
+    await setup(dut)
+    rng = np.random.default_rng(36)
+    b, d = random_problem(rng, 6, 16)
+    # B near 2^-122 with its smallest eigenvalue 2^-12 of the largest puts ||X||^2 near
+    # 2^134 ||Y||^2, inside the wide range at c and above it at c_0
+    narrow = narrow_gram(rng, 6, 2.0 ** -122, 2.0 ** -12)
+    over_alone = problem_at_p0(narrow, d, 2.0 ** -80)
+    over_alone.flag_norms = False
+    over_both = problem_at_p0(narrow, d, 2.0 ** -100)
+    flagged = problem_at_p0(b * 2.0 ** 120, d, 2.0 ** -120)
+    flagged = FlaggedRepeat(flagged.b, flagged.d_true)
+    flagged.flagged = -(x_exponent(x_value(flagged.solve(0)["ynorm"])) // 2)
+    cases = [(over_alone, w(1.5), "norm"), (over_both, w(1.5 * 2.0 ** -30), "norm"),
+             (flagged, w(p_at_zero(flagged) * 2.0 ** 100), "flag")]
+    for chol, p_bits, cause in cases:
+        c = budget_shift(p_bits)
+        c0 = -(x_exponent(x_value(chol.solve(0)["ynorm"])) // 2)
+        first = chol.shifted(c).solve(0)
+        again = chol.shifted(c0).solve(0)
+        assert not first["infeasible"] and not x_over(first["xnorm"]), xf(first["xnorm"])
+        assert 1 <= x_value(again["ynorm"]) < 4, xf(again["ynorm"])
+        if cause == "norm":
+            assert x_over(again["xnorm"]) and again["infeasible"] == chol.flag_norms
+        else:
+            assert again["infeasible"] and not x_over(again["xnorm"]), xf(again["xnorm"])
+        out = await run_search(dut, chol, p_bits, 6, random.Random(36))
+        dut._log.info(f"P {wf(p_bits):.4g}, c {c}, c_0 {out['repeat']}, ||X||^2 at c_0 "
+                      f"{xf(again['xnorm']):.4g} ({cause}): fail {out['fail']}, slot {out['slot']}")
+        assert out["repeat"] == c0 and len(out["started"]) == 2
+        assert out["fail"] == 1 and out["mu"] == 0 and out["mu0_inf"] == 0
+        assert int(dut.pwr_v_scaled.value) == 0, "a failed search left pwr_v_scaled set"
+
+        # start checks with the true P, under and over it, and at the scale of the second run
+        p = wf(p_bits)
+        for pv_bits, force in ((xw(p / 2), False), (again["ynorm"], False), (xw(4 * p), False),
+                               (xw(p / 2), True)):
+            res = await run_scale(dut, p_bits, pv_bits, force)
+            dut._log.info(f"  p {xf(pv_bits):.4g}, force {int(force)}: run {res['run']}, "
+                          f"factor {res['scale']:#x}, split {res['split']}")
+            check_scale(res, p, xf(pv_bits), force)
+            assert int(dut.pwr_v_scaled.value) == 0
 
 
 @cocotb.test()
