@@ -679,6 +679,11 @@ Arithmetic
        within 2 ulp over every exponent, both agreeing with the wide units on widened operands
      - ``test_lib.test_mul_xx``, ``test_lib.test_rsqrt_x``
      - branch coverage of ``ust_fp_mul``, ``ust_fp_rsqrt``
+   * - the reciprocal square root of x 4^k is exactly 2^-k times that of x, for k of both signs
+       with x and x 4^k anywhere in the range and next to both of its ends, in the wide and the
+       extended unit and for the root of the solver's reciprocal unit
+     - ``test_lib.test_rsqrt_power_of_four``
+     - not measured
    * - log2 within its bound
      - ``test_lib.test_log2``
      - branch coverage of ``ust_fp_log2``
@@ -855,6 +860,12 @@ Algorithm
        with that run's slot, and the check after it with 2^-c_0 up to P 2^2c_0 (two passes for
        c_0 = 150) and sqrt(P / p) above it
      - ``test_pwr.test_probe0_repeat``
+     - not measured
+   * - an infeasible second run of probe 0 fails the search with mu = 0 and that run's slot and
+       leaves ``MU0_INFEASIBLE`` clear, and the check after it is a start check without 2^-c_0.
+       The run fails by ||X||_F^2 near 2^134 at c_0, found by the search alone and with
+       ``chol_infeasible``, and by a saturated element that only the solver flags.
+     - ``test_pwr.test_probe0_repeat_infeasible``
      - not measured
    * - p(0) = 2^-64 P', one step above it, and p(0) = 0 run probe 0 once, and the check after
        the search applies 2^-c
