@@ -742,9 +742,12 @@ Algorithm
      - ``test_top.test_corner_jobs``
      - not measured
    * - non-positive pivot of R'_k replaced by sigma_k^2, ``NUMERIC``
-     - ``test_user.test_numeric_pivot``, ``test_closure.test_numeric_pivot`` (the squares of the
-       interference on a user's first row flush to zero, so its second pivot is near
-       -0.97 R'[1, 1] in every term order the testbench tries and with rsqrt errors up to 2 ulp)
+     - ``test_user.test_numeric_pivot``, ``test_closure.test_numeric_pivot`` (a user with two
+       nearly parallel rows under four interfering layers, each received at 2^29 to 2^31 times its
+       scaled noise. The rounding of the scaled R'_k puts its second pivot more than
+       2^-24 R'[1, 1] below zero in every order of the terms, with the noise added first or last
+       and with every reciprocal square root within 2 ulp. A second job, whose squares flushed
+       before the rows were scaled, completes without ``NUMERIC``.)
      - ``numeric_flag``, ``top_numeric``, ``top_numeric_job``
    * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: a noise power of
        2^-120 against two interfering layers near 2^16, so R'_k 2^120 saturates while R'_k stays

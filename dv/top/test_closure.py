@@ -12,9 +12,9 @@ from port_bench import REG_CTRL, REG_ERROR, REG_PUSH, REG_QLEVEL, bit
 from ust_bench import Bench
 from ust_check import check_job, compare_line, describe
 
-WIDE_ULP = 2.0**-23
 RSQRT_ULPS = 2
 SIGMA2_MIN = 2.0**-126
+NUMERIC_MARGIN = 2.0**-24
 STRICT_ALL = um.BIT_NUMERIC | um.BIT_MU0_INFEASIBLE | um.BIT_SEARCH_FAIL
 
 
@@ -42,17 +42,33 @@ def cadd(a, b):
     return complex(wide(a.real + b.real), wide(a.imag + b.imag))
 
 
+# wide values within 2 ulp of 1/sqrt(x), nearest first
+def rsqrt_choices(x):
+    exact = 1.0 / np.sqrt(x)
+    ulp = 2.0 ** (np.floor(np.log2(exact)) - 23)
+    nearest = np.float32(exact)
+    found = [float(nearest)]
+    for toward in (0.0, np.inf):
+        value = nearest
+        while True:
+            value = np.nextafter(value, np.float32(toward))
+            if abs(float(value) - exact) > RSQRT_ULPS * ulp:
+                break
+            found.append(float(value))
+    return found
+
+
 # Largest value each pivot of R'_k takes in wide arithmetic over the choices the specification
-# leaves open: the order of the terms, where sigma_k^2 is added, and an rsqrt error of up to
-# 2 ulp either way. A pivot whose largest value is not positive is replaced whatever the choice.
+# leaves open: every order of the terms, where sigma_k^2 is added, and every reciprocal square
+# root within 2 ulp. A pivot whose largest value is not positive is replaced whatever the choice.
+# The rows and noise are those the user unit holds, already scaled by 2^-s_k and 2^-2s_k.
 def r_prime_pivots(hv_rows, own, sigma2):
     rows = hv_rows.shape[0]
     others = [j for j in range(hv_rows.shape[1]) if j not in own]
     hv_rows = np.array([[complex(wide(z.real), wide(z.imag)) for z in row] for row in hv_rows])
     highest = [-np.inf] * rows
-    for noise_first, reverse, error in itertools.product((True, False), (False, True),
-                                                         (-RSQRT_ULPS, 0, RSQRT_ULPS)):
-        order = list(reversed(others)) if reverse else others
+    for noise_first, order, pick in itertools.product((True, False), itertools.permutations(others),
+                                                      range(4 * RSQRT_ULPS + 1)):
         r_prime = np.zeros((rows, rows), dtype=np.complex128)
         for a in range(rows):
             for b in range(rows):
@@ -70,7 +86,8 @@ def r_prime_pivots(hv_rows, own, sigma2):
             highest[j] = max(highest[j], pivot)
             if pivot <= 0.0:
                 pivot = sigma2
-            scale = wide(wide(1.0 / np.sqrt(pivot)) * (1.0 + error * WIDE_ULP))
+            choices = rsqrt_choices(pivot)
+            scale = choices[min(pick, len(choices) - 1)]
             low[j, j] = wide(pivot * scale)
             for q in range(j + 1, rows):
                 acc = r_prime[q, j]
@@ -82,12 +99,43 @@ def r_prime_pivots(hv_rows, own, sigma2):
 
 # stimulus
 
-# User 0 has two rows and sees only the interference of user 1's layer, which lands on its
-# first row as (1 + j) 0.99 2^-63. Each squared part of that is below 2^-126 and flushes to zero,
-# so the first pivot is sigma_0^2 = 2^-126 while |R'[1, 0]|^2 is 1.97 sigma_0^2 R'[1, 1], and
-# the second pivot comes out near -0.97 R'[1, 1]. User 0's own layer is orthogonal to both of its
-# rows, so Z_0 = 0 and the results do not depend on how its factor was mended.
+# User 0 has two rows that are nearly parallel on antennas 0 to 3 and zero elsewhere, and each of
+# four single-row users has its layer on one of antennas 0 to 3 at 2^-2. With sigma_0^2 = 2^-34
+# the user unit holds user 0's HV rows as the integers below and its noise as one, so R'_0 is near
+# rank one with a diagonal above 2^31, and its second pivot is decided by the rounding of its
+# elements, far above the noise. The integers come from search_numeric_rows.py and make that
+# pivot negative in every order of the terms, wherever the noise is added, and with every
+# reciprocal square root within 2 ulp. User 0's own layer is on antenna 4, so Z_0 = 0 and the
+# results do not depend on how its factor was mended. P = 2^8 puts p(0) well below P, so the
+# search ends at mu = 0.
+NUMERIC_ROWS = (
+    [31413-15200j, 23551+29659j, 25002-30621j, -30240+8321j],
+    [21046-10183j, 15782+19874j, 16756-20517j, -20263+5580j],
+)
+
+
 def numeric_job(tag, base):
+    m = 8
+    rng = np.random.default_rng(3)
+    h = np.zeros((6, m), dtype=np.complex128)
+    h[0:2, :4] = np.array(NUMERIC_ROWS) * 2.0**-15
+    h[2:, :] = uj.cgauss(rng, (4, m))
+    h = bf.image_matrix(bf.matrix_image(h), 6, m)
+    assert np.array_equal(h[0:2, :4], np.array(NUMERIC_ROWS) * 2.0**-15), "user 0's rows not exact"
+    v = np.zeros((m, 5), dtype=np.complex128)
+    v[4, 0] = 0.25
+    for j in range(4):
+        v[j, j + 1] = 0.25
+    return uj.Job(m=m, users=[(2, 1)] + [(1, 1)] * 4, alpha=[1.0] * 5, sigma2=[2.0**-34] + [2.0**-6] * 4,
+                  power=256.0, h=h, iters=1, rounds=5, warm=True, v_warm=v, tag=tag, base=base)
+
+
+# The job of numeric_job before the user unit scaled its rows. User 0 has two rows and sees only
+# the interference of user 1's layer, which lands on its first row as (1 + j) 0.99 2^-63. Each
+# squared part of that flushed to zero in the unscaled R'_0, which made its second pivot negative.
+# Held times 2^63, with the noise as one, nothing flushes and the second pivot is near a third
+# of R'[1, 1].
+def flushed_square_job(tag, base):
     m = 4
     rng = np.random.default_rng(3)
     h = np.zeros((3, m), dtype=np.complex128)
@@ -231,20 +279,40 @@ async def test_numeric_pivot(dut):
     bench.ram.written.clear()
     expected = bench.load(job)
 
-    # the block's pivots of user 0 in iteration 1
+    # the block's pivots of user 0 in iteration 1, from the rows and noise it holds
     hv = job.h @ job.v_warm
     assert np.all(hv[0:2, 0] == 0.0), "user 0's own layer reaches its rows"
-    pivots = r_prime_pivots(hv[0:2, :], [0], job.sigma2[0])
-    bench.log.info("largest pivots of R'_0 in wide arithmetic: %s, R'[1, 1] = %.4g", pivots, abs(hv[1, 1]) ** 2)
-    assert pivots[1] < -0.5 * abs(hv[1, 1]) ** 2, "second pivot of R'_0 not clearly negative"
+    shift = um.noise_shift(job.sigma2[0])
+    rows = hv[0:2, :] * 2.0**-shift
+    noise = job.sigma2[0] * 2.0 ** (-2 * shift)
+    assert np.array_equal(rows[:, 1:], np.array(NUMERIC_ROWS)) and noise == 1.0, "rows not held as designed"
+    pivots = r_prime_pivots(rows, [0], noise)
+    diagonal = float(np.sum(np.abs(rows[1]) ** 2))
+    bench.log.info("largest pivots of the scaled R'_0 in wide arithmetic: %s, R'[1, 1] = %.6g, noise %g",
+                   pivots, diagonal, noise)
+    assert pivots[1] < -NUMERIC_MARGIN * diagonal, "second pivot of R'_0 not clearly negative"
 
-    # the float64 model keeps the flushed squares and finds a positive pivot, so the bit comes
-    # from the wide arithmetic above and the rest from the model
+    # the float64 model finds a positive pivot, so the bit comes from the wide arithmetic above
+    # and the rest from the model
     assert probe_margin(expected.iterations[0].search, job.power) > 0.02, "a probe of the model is near a rule"
     bench.log.info("model status %#010x, NUMERIC set from the wide pivots", expected.status)
     expected.status |= um.BIT_NUMERIC
     pushed = await bench.push_all([job])
-    report(await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL]))
+    failures = await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL])
+
+    # the job that made the pivot negative before the rows were scaled completes without NUMERIC
+    job = flushed_square_job(tag_of(bench, 1), bench.slot())
+    bench.ram.written.clear()
+    expected = bench.load(job)
+    hv = job.h @ job.v_warm
+    shift = um.noise_shift(job.sigma2[0])
+    pivots = r_prime_pivots(hv[0:2, :] * 2.0**-shift, [0], job.sigma2[0] * 2.0 ** (-2 * shift))
+    bench.log.info("largest pivots of the scaled R'_0 of the second job: %s", pivots)
+    assert not expected.status & um.BIT_NUMERIC, f"model status {expected.status:#x}"
+    assert probe_margin(expected.iterations[0].search, job.power) > 0.02, "a probe of the model is near a rule"
+    pushed = await bench.push_all([job])
+    failures += await bench.finish([job], [expected], pushed, strict_bits=[STRICT_ALL])
+    report(failures)
     bench.assert_clean()
 
 
