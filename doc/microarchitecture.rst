@@ -293,17 +293,18 @@ rather than for throughput. ``ust_user`` takes user k as soon as ``mac_hv_rows``
 reading them through ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*``
 and ``chol_d_*`` reads, and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``,
 ``user_converged`` and ``user_numeric``. The guard and convergence flags are zero in iteration 1,
-and convergence is never flagged with a zero threshold. A pivot of the scaled R' at or below zero
-is replaced by the scaled sigma_k^2 as it leaves the core's adder, and a pivot that saturates is
-kept. Either sets ``user_numeric``. Only the second to fourth pivots can be replaced, because the
-first is always positive (interface specification, "Iteration i"), but all four are tested for
-saturation. The first pivot is recognised as the sum written to register R00, which no other
-instruction writes. The lone form forms NUM = p_3 W_k, which can saturate while W_k, L_k, Z_k and
-T_k lie in range (for instance when p_3 and W_k are both near 2^64 times the scaled noise power),
-and T_k is then lost. Its sum carries column 1 in the program word, and a saturated result of an
-add so marked also sets ``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k,
-but it adds 14 cycles to the lone form, more than the tail after the last HV pass allows. T and D may be read from the ``user_done`` cycle on. ``ust_user`` first looks
-at ``mac_hv_rows`` two cycles after its start, by which time ``ust_mac`` has cleared the count.
+and convergence is never flagged with a zero threshold. A pivot of the scaled R' at or below zero is
+replaced by the scaled sigma_k^2 as it leaves the core's adder, and a pivot that saturates is kept.
+Either sets ``user_numeric``. Only the second to fourth pivots can be replaced, because the first is
+always positive (interface specification, "Iteration i"), but all four are tested for saturation.
+The first pivot is recognised as the sum written to register R00, which no other instruction writes.
+The lone form forms NUM = p_3 W_k, which can saturate while W_k, L_k, Z_k and T_k lie in range (for
+instance when p_3 and W_k are both near 2^64 times the scaled noise power), and T_k is then lost.
+Its sum carries column 1 in the program word, and a saturated result of an add so marked also sets
+``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k, but it adds
+14 cycles to the lone form, more than the tail after the last HV pass allows. T and D may be read
+from the ``user_done`` cycle on. ``ust_user`` first looks at ``mac_hv_rows`` two cycles after its
+start, by which time ``ust_mac`` has cleared the count.
 
 A core issues at most one instruction a cycle, for one user of its group, and reads both operands
 from that user's bank of the register file in the cycle of issue. Results are forwarded from a
@@ -431,7 +432,7 @@ complement), registered at ``ctl_pwr_start`` so that it holds before probe 0 can
 
 When probe 0 meets the budget with 0 < p(0) < 2^-64 P', probe 0 is started once more into slot 0
 at mu = 0, with ``pwr_d_shift`` set to c_0 = c - floor(e' / 2) for e' the unbiased exponent of the
-held p(0), and the search ends with mu = 0 whatever that run gives. In the cycle that sets c_0,
+held p(0). The search ends with mu = 0, or fails when that run is infeasible. In the cycle that sets c_0,
 P' is replaced by P 2^2c_0, which can lie far outside the wide range and is held in the extended
 format, and 2^-c_0 replaces 2^-c. 2^-c_0 can lie as far down as 2^-318, so below 2^-126 it is
 held as two powers of two, split as f is, and a part below the wide range is +0. The check that
