@@ -430,13 +430,13 @@ time and lies between 2^-63 and 2^63. c itself leaves on ``pwr_d_shift`` (10 bit
 complement), registered at ``ctl_pwr_start`` so that it holds before probe 0 can read D, and
 ``ust_user`` multiplies D by 2^pwr_d_shift.
 
-When probe 0 meets the budget with 0 < p(0) < 2^-64 P', probe 0 is started once more into slot 0
-at mu = 0, with ``pwr_d_shift`` set to c_0 = c - floor(e' / 2) for e' the unbiased exponent of the
-held p(0). The search ends with mu = 0, or fails when that run is infeasible. In the cycle that sets c_0,
+When probe 0 meets the budget with 0 < p(0) < 2^-64 P', probe 0 is started once more into slot 0 at
+mu = 0, with ``pwr_d_shift`` set to c_0 = c - floor(e' / 2) for e' the unbiased exponent of the held
+p(0). The search ends with mu = 0, or fails when that run is infeasible. In the cycle that sets c_0,
 P' is replaced by P 2^2c_0, which can lie far outside the wide range and is held in the extended
-format, and 2^-c_0 replaces 2^-c. 2^-c_0 can lie as far down as 2^-318, so below 2^-126 it is
-held as two powers of two, split as f is, and a part below the wide range is +0. The check that
-follows then uses c_0 wherever c appears below.
+format, and 2^-c_0 replaces 2^-c. 2^-c_0 can lie as far down as 2^-318, so below 2^-126 it is held
+as two powers of two, split as f is, and a part below the wide range is +0. The check that follows
+then uses c_0 wherever c appears below.
 
 ``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes the power p from ``mac_pv`` (34 bits,
 extended format) and pulses ``pwr_scale_done`` with the results below. For a start check a pass
