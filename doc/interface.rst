@@ -428,8 +428,9 @@ Status word
      - reject reason, zero otherwise
    * - 16
      - NUMERIC
-     - a non-positive pivot of some R'_k was replaced by sigma_k^2, or a value of step 2 of some
-       user saturated (Number formats)
+     - a non-positive pivot of some R'_k was replaced by sigma_k^2, or a pivot of some scaled
+       R'_k or the product that the user unit forms for a single-stream user's T_k saturated
+       (Number formats)
    * - 17
      - NONMONOTONE
      - the sum-rate guard stopped the job and the earlier V was emitted
@@ -444,8 +445,8 @@ Status word
      - the emitted V is the start V, and the reported multiplier is zero
    * - 21
      - SEARCH_FAIL
-     - no probe of a search was feasible, the job stopped and the V that entered that iteration
-       was emitted
+     - the probe at the final mu of a search, or the second run of its probe 0, was infeasible,
+       the job stopped and the V that entered that iteration was emitted
 
 Errors
 ~~~~~~
@@ -643,7 +644,8 @@ value, scaled or not, leaves the wide range.
   lies near sqrt(p / P) times the reciprocal of G's scale. V = G^H X leaves the array multiplied
   by 2^c, and the scale check of step 7 removes the factor. With p the power of that V, the
   factor is sqrt(P / p) when mu > 0. When mu = 0 it is 2^-c if p <= P 2^2c and sqrt(P / p)
-  otherwise, and the pass runs whenever c is not zero or p > P 2^2c.
+  otherwise. The pass runs when p is positive and the factor is not exactly one, since a pass by
+  one would leave V as it is.
 - A search that ends at mu = 0 with 0 < p(0) < 2^-64 P would leave X far below the scale that c
   gives it. Probe 0 then runs once more with c replaced by c_0 = -floor(e_0 / 2), for e_0 the
   unbiased exponent of p(0), so that p(0) 2^2c_0 lies in [1, 4). The search ends with mu = 0 and

@@ -436,7 +436,8 @@ p(0). The search ends with mu = 0, or fails when that run is infeasible. In the 
 P' is replaced by P 2^2c_0, which can lie far outside the wide range and is held in the extended
 format, and 2^-c_0 replaces 2^-c. 2^-c_0 can lie as far down as 2^-318, so below 2^-126 it is held
 as two powers of two, split as f is, and a part below the wide range is +0. The check that follows
-then uses c_0 wherever c appears below.
+then uses c_0 wherever c appears below. The second run keeps the 2^16 P' of the first run for its
+||Y||_F^2 test. Its ||Y||_F^2 is p(0) 2^2c_0, below 4, so the test passes against either bound.
 
 ``ctl_pwr_scale_start`` with ``ctl_pwr_scale_force`` takes the power p from ``mac_pv`` (34 bits,
 extended format) and pulses ``pwr_scale_done`` with the results below. For a start check a pass
