@@ -456,7 +456,8 @@ are closed by the scaling of the next section.
        and the bounds, p and its comparisons are formed at that range. Only mu_lo, mu_hi and the
        scale factor are rounded to wide.
      - ``test_range.test_search_norm_below_range`` in both builds; ``test-pwr``
-       ``test_scaled_channel`` and ``test_budget_at_top``; ``test-chol`` ``test_norm_range``
+       ``test_scaled_channel`` and ``test_budget_at_top`` (since the scaling below, with the
+       norms arriving times 2^2c); ``test-chol`` ``test_norm_range``
    * - S2
      - A warm start whose V parts are near 2^66, or a matched-filter start of rows near 2^62. The
        power of V saturates, rsqrt gives +0, the scale factor is zero and an all-zero precoder is
