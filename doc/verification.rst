@@ -1007,23 +1007,15 @@ or above 2^-126, or mu_hi flushing to zero. A diagonal of B above the largest wi
 every probe fail its pivot test instead, which gives the same outcome and status bits without a
 saturated norm.
 
-The cases of ``test_search_fail``, ``test_later_search_fail`` and
-``test_search_fail_after_pushed_search``, and the two jobs of ``test_range`` that expected
-``SEARCH_FAIL``, were built on the unscaled norms, and those jobs no longer fail a search. Two
-attempts to move ``search_fail_job`` back into its case by a saturated norm were made in the model.
-Lowering the weights by 2^-60 to 2^-98 at SNRs of -20 to 15 dB lowers B with them, and the held
-||X||_F^2 reached at most 0.09 of the largest wide value at the lowest probe before a layer of B
-fell below 2^-126 and became absent. A random search over 3,400 jobs of the same shape with the two
-rows of user 0 nearly parallel (weights, SNRs, user gain, row spread and P' drawn) found every probe
-saturated only in two jobs whose one present diagonal of B lay near 2^-126 with its absent decision
-open. Of the jobs that kept every layer present with no open decision, none had more than 46% of its
-probes saturated, and probe 0 failed its pivot test in the best of them. ``test_later_search_fail``
-has one user, so the bound above rules its case out. The three tests of ``test_closure`` and
-``test_range.test_two_pass_start_emitted_by_search_fail`` therefore reach ``SEARCH_FAIL`` through a
-saturated diagonal of B, with the same outcome, status bits and emitted V as before. The case of the
-other test of ``test_range``, a job whose norms alone leave the wide range, no longer exists, so
-that test was removed. The old jobs run as ordinary jobs in the three tests of ``test_closure``
-whose names end in ``_in_scaled_range`` and in ``test_range.test_norm_above_range_in_scaled_range``.
+A search of a job whose B lies inside the wide range therefore fails by a saturated norm only in
+rare jobs whose one present diagonal of B lies near 2^-126, where the absent-layer decision is
+open. In a random search over 3,400 jobs of two users with nearly parallel rows, no job with every
+layer present and no open decision saturated more than 46% of its probes. ``test_search_fail``,
+``test_later_search_fail``, ``test_search_fail_after_pushed_search`` and
+``test_range.test_two_pass_start_emitted_by_search_fail`` reach ``SEARCH_FAIL`` through a
+saturated diagonal of B instead. Jobs whose unscaled norms leave the wide range run as ordinary
+jobs in the three tests of ``test_closure`` whose names end in ``_in_scaled_range`` and in
+``test_range.test_norm_above_range_in_scaled_range``.
 
 Performance
 ~~~~~~~~~~~

@@ -872,7 +872,7 @@ async def test_d_shift(dut):
     """D leaves the read port multiplied by 2^pwr_d_shift, taken in the request cycle. At shift
     zero D is held to float64, and at every other shift each part must be that part times
     2^shift, rounded by the format's rules: +0 below the range, saturation of its sign above.
-    The shifts reach past the old range of the budget's factor, to +320 and -512."""
+    The shifts reach +320 and -512, past the range that the budget alone gives."""
     harness = await setup(dut, 16)
     rng = np.random.default_rng(36)
     job = make_job(rng, [2, 3, 1, 4], [2, 1, 1, 2])
