@@ -18,10 +18,6 @@ def part_channel(rng, exponents, m):
     return h
 
 
-def solver_shift(power):
-    return -((int(np.frexp(power)[1]) - 1) // 2)
-
-
 # R'_k of every user on V, in float64
 def r_primes(job, v):
     rows, layers = um.user_slices(job.users)
@@ -58,7 +54,7 @@ def held_values(job, expected, scaled_r=True):
 
     rows, _ = um.user_slices(job.users)
     shifts = [um.noise_shift(s) for s in job.sigma2]
-    solver = 2.0 ** solver_shift(job.power)
+    solver = 2.0 ** um.budget_shift(job.power)
     for v, it in zip(expected.v_history, expected.iterations):
         fac = it.factors
         hv = job.h @ v
