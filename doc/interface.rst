@@ -628,15 +628,25 @@ is a power of two, the results are those of the unscaled formulas, bit for bit, 
 value, scaled or not, leaves the wide range.
 
 - User k's rows of HV are multiplied by 2^-s_k and sigma_k^2 by 2^-2s_k as they enter step 2,
-  with s_k = floor(e_k / 2) for e_k the unbiased exponent of sigma_k^2, and T_k is multiplied by
-  2^-s_k as step 4 reads it. The scaled noise power lies in [1, 4). Z_k, W_k, C_k, D_k and the
-  rate are unchanged, and the factored matrix is R'_k 2^-2s_k. Every value of step 2 is then that
-  of a job whose noise power lies in [1, 4), and stays in range while the power that user k
-  receives of every layer is below 2^60 times its noise power and no pivot is replaced. Beyond
-  that, values saturate by the rules above. A pivot of the scaled R'_k that saturates sets
-  NUMERIC (Status word), and its reciprocal square root is +0, as for any saturated value. A
-  single-stream user beyond that range can also saturate a product that the unit forms for T_k
-  alone, which then sets NUMERIC too and leaves T_k zero.
+  and T_k is multiplied by 2^-s_k as step 4 reads it. With e_k the unbiased exponent of sigma_k^2
+  and h_k the largest unbiased exponent among the nonzero real and imaginary parts of user k's
+  N_k rows of HV, as held in the wide format, over all L layers of the job,
+
+  s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 126) / 2)),
+
+  where the term h_k + 4 is left out when every part is zero. Z_k, W_k, C_k, D_k and the rate are
+  unchanged, and the factored matrix is R'_k 2^-2s_k. The scaled noise power lies in
+  [2^-126, 4), so it never flushes, and a part of HV flushes when scaled only if its square is
+  below 2^-126 sigma_k^2. Unless the last term sets s_k, every scaled part of HV is below 2^-3 in
+  magnitude and every diagonal entry of the scaled R'_k is below 5. The last term sets s_k only
+  when the square of the largest part exceeds 2^118 sigma_k^2. s_k is then at least zero, so the
+  scaled rows, R'_k and its factor are no larger than the unscaled ones. Every value of step 2
+  stays in range while W_k is below 2^125, W_k times the largest diagonal entry of R'_k is below
+  2^250 sigma_k^2, and no pivot is replaced. Beyond that, values saturate by the rules above. A
+  pivot of the scaled R'_k that saturates sets NUMERIC (Status word), and its reciprocal square
+  root is +0, as for any saturated value. That happens only where R'_k itself lies above the
+  wide range. A single-stream user beyond the range above can also saturate a product that the
+  unit forms for T_k alone, which then sets NUMERIC too and leaves T_k zero.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
   P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
   P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
