@@ -298,8 +298,11 @@ replaced by the scaled sigma_k^2 as it leaves the core's adder, and a pivot that
 Either sets ``user_numeric``. Only the second to fourth pivots can be replaced, because the first is
 always positive (interface specification, "Iteration i"), but all four are tested for saturation.
 The first pivot is recognised as the sum written to register R00, which no other instruction writes.
-The lone form forms NUM = p_3 W_k, which can saturate while W_k, L_k, Z_k and T_k lie in range (for
-instance when p_3 and W_k are both near 2^64 times the scaled noise power), and T_k is then lost.
+The lone form forms NUM = p_3 W_k from the last pivot p_3 of the scaled R'. Wherever the
+interface specification keeps the values of step 2 in range ("Number formats"), NUM stays in range
+too. When the last term does not set s_k, p_3 is below 5 and W_k below 2^125. When it does, the
+scaled noise power is below 2^-124, so NUM is below 2^250 sigma_k^2 2^-2s_k and thus below 2^126.
+Beyond that range NUM can saturate while W_k, L_k, Z_k and T_k lie in range, and T_k is then lost.
 Its sum carries column 1 in the program word, and a saturated result of an add so marked also sets
 ``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k, but it adds
 14 cycles to the lone form, more than the tail after the last HV pass allows. T and D may be read
@@ -330,22 +333,58 @@ The HV row request on ``user_mem`` (``user_mem_req`` and ``user_mem_major``) is 
 ahead from the next row count and leaves from registers, because ``ust_mem`` decodes the row
 straight into the banks of its staging region.
 
-The power-of-two scaling of the interface specification ("Number formats") is applied at the
-unit's edges, and the cores never see an unscaled row or noise power. The shift -s_k of each user
-of the pair in the front end is registered when the pair is selected. Every row part is
-multiplied by 2^-s_k in the cycle it is captured from ``mem_user_mem_rdata`` into the row buffers
-and the own-layer entries. These data leave a register in ``ust_mem``, so the exponent add fits
-ahead of the writes. The scaled noise power sigma_k^2 2^-2s_k keeps the fraction of sigma_k^2 and
-takes the exponent 127 or 128 by the parity of its own, so it costs no adder. It starts the
-diagonal sums and is the value that replaces a non-positive pivot. On the read ports the factor
-is registered in the request cycle, 2^-s_k of the layer's user for T and 2^c for D, where c is
-``pwr_d_shift`` from ``ust_pwr`` (signed, 10 bits). The search sets c, which is -floor(e_P / 2)
-of the budget or the c_0 of a second run of probe 0, and may change it between reads. The
-exponent add then lies between the storage's read register and ``user_t_data`` or
-``user_d_data``. A result exponent below 1 gives +0 and one above 254 saturates with the sign of
-the part, which matters for D because c reaches about -64 and +320. No stage or cycle is added,
-so the pace, the tail after the last HV pass and the read latency are those of the unscaled
-design.
+The power-of-two scaling of the interface specification ("Number formats") is applied in the front
+end and on the T read port, and the cores never see an unscaled row or noise power. The front end
+captures each row from ``mem_user_mem_rdata`` into the row buffers and the own-layer entries
+unscaled. In the same cycle it takes the largest biased exponent among the real and imaginary parts
+of the row's layers below L and keeps the larger of that and the user's register (H in the table
+below). Layers from L up are masked, because their lanes hold stale data. A zero part has exponent 0
+and adds nothing, and a saturated part has exponent 255 and counts as 2^128. The exponents are
+compared four at a time, each with every other, so that three levels of one compare and a select
+cover the 2 L_max parts and the register. In the cycle that ends the load, after the last row is
+captured, both users' -s_k are formed from H and the exponent E of sigma_k^2. With c = ceil(E / 2)
+the three terms of s_k are c - 64, H - 123 and c - 1, so the shift is a compare of H with c + 59 and
+c + 122 and a select of three differences.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - width
+     - contents
+   * - ``acc_peak_a``, ``acc_peak_b``
+     - 8
+     - H, the largest biased exponent of the user's rows so far, cleared when the pair is
+       selected
+   * - ``acc_shift_a``, ``acc_shift_b``
+     - 8, signed
+     - -s_k of the pair's users, -126 to 63, written in the cycle that ends the load
+   * - ``user_shift``
+     - 8, signed, one entry a user
+     - -s_k, written with ``acc_shift_a`` and ``acc_shift_b`` and read for T
+   * - ``group_sigma2``
+     - 32, one entry a context
+     - sigma_k^2 from the selection of the pair, sigma_k^2 2^-2s_k from the first cycle of
+       AC_ACC
+
+The eight lanes scale their operands by 2^-s_k of their user (lanes 0, 1, 4 and 5 for the first
+user, 2, 3, 6 and 7 for the second) between the row buffer read and the operand registers. In the
+first cycle of AC_ACC the own-layer entries of both users are scaled in place, and the four
+diagonal sums of each user (entries 0, 2, 5 and 9) and its noise power in ``group_sigma2`` are
+written with sigma_k^2 2^-2s_k. That value lies in [2^-126, 4), so it never flushes. A lane reads
+its sum UST_CMUL_LAT + 1 cycles after issue, so the diagonal is in place before the first product
+reaches it. The scaled noise power is also the value that replaces a non-positive pivot. Every
+scale uses the same exponent add, with +0 below the range and saturation above it.
+
+On the read ports the factor is registered in the request cycle, 2^-s_k of the layer's user for T
+from ``user_shift`` and 2^c for D, where c is ``pwr_d_shift`` from ``ust_pwr`` (signed, 10 bits). T
+is read in step 4 of the iteration that wrote ``user_shift``, from ``user_done`` to the next
+``ctl_user_start``, and the front end rewrites ``user_shift`` only after a start. The search sets c,
+which is -floor(e_P / 2) of the budget or the c_0 of a second run of probe 0, and may change it
+between reads. The exponent add then lies between the storage's read register and ``user_t_data`` or
+``user_d_data``. A result exponent below 1 gives +0 and one above 254 saturates with the sign of the
+part, which matters for D because c reaches about -64 and +320. No stage or cycle is added, so the
+pace, the tail after the last HV pass and the read latency are those of the unscaled design.
 
 .. list-table::
    :header-rows: 1

@@ -57,14 +57,16 @@ module ust_user (
   localparam D_SHIFT_W = 10;
   localparam FW = UST_WIDE_FRAC_W;
   localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
-  localparam [UST_EXP_W-1:0] EXP_ONE = UST_EXP_BIAS;
-  localparam [UST_EXP_W-1:0] EXP_TWO = UST_EXP_BIAS + 1;
 
   // groups of four users, filled two at a time, run on either core
   localparam CTX = 4;
   localparam CTX_W = 2;
   localparam R_REGS = 10;
   localparam X_REGS = 8;
+
+  // the row's parts go four at a time through two levels to the fold with the user's peak
+  localparam PEAK_MID = UST_L_MAX / 2;
+  localparam PEAK_TOP = (PEAK_MID + 3) / 4;
 
   // cycles per layer, enough for a sum to leave the adder as its next term reads it, and for
   // the ten pairs of four rows on two lanes
@@ -159,11 +161,54 @@ module ust_user (
     end
   endfunction
 
-  // -floor(e / 2) for e the unbiased exponent of a positive value, from its biased exponent
-  function [7:0] half_exp_shift;
-    input [UST_EXP_W-1:0] exp_biased;
+  // Largest of four exponents. Each is compared with every other and the largest, the first of
+  // equal ones, is selected, so a level costs one compare and a select.
+  function [UST_EXP_W-1:0] peak4;
+    input [4*UST_EXP_W-1:0] exps;
+    reg [UST_EXP_W-1:0] exp0;
+    reg [UST_EXP_W-1:0] exp1;
+    reg [UST_EXP_W-1:0] exp2;
+    reg [UST_EXP_W-1:0] exp3;
+    reg ge01;
+    reg ge02;
+    reg ge03;
+    reg ge12;
+    reg ge13;
+    reg ge23;
     begin
-      half_exp_shift = 8'd64 - ({1'b0, exp_biased[UST_EXP_W-1:1]} + {7'd0, exp_biased[0]});
+      exp0 = exps[0+:UST_EXP_W];
+      exp1 = exps[UST_EXP_W+:UST_EXP_W];
+      exp2 = exps[2*UST_EXP_W+:UST_EXP_W];
+      exp3 = exps[3*UST_EXP_W+:UST_EXP_W];
+      ge01 = (exp0 >= exp1);
+      ge02 = (exp0 >= exp2);
+      ge03 = (exp0 >= exp3);
+      ge12 = (exp1 >= exp2);
+      ge13 = (exp1 >= exp3);
+      ge23 = (exp2 >= exp3);
+      peak4 = ({UST_EXP_W{ge01 & ge02 & ge03}} & exp0) |
+          ({UST_EXP_W{~ge01 & ge12 & ge13}} & exp1) |
+          ({UST_EXP_W{~ge02 & ~ge12 & ge23}} & exp2) |
+          ({UST_EXP_W{~ge03 & ~ge13 & ~ge23}} & exp3);
+    end
+  endfunction
+
+  // -s_k from the biased exponents E of sigma_k^2 and H of the largest part of the user's rows.
+  // With c = ceil(E / 2) the three terms of s_k are c - 64, H - 123 and c - 1, and an all-zero
+  // user has H = 0, below the first term.
+  function [7:0] noise_shift;
+    input [UST_EXP_W-1:0] noise_exp;
+    input [UST_EXP_W-1:0] peak_exp;
+    reg [UST_EXP_W-1:0] half;
+    reg from_noise;
+    reg from_range;
+    begin
+      half = {1'b0, noise_exp[UST_EXP_W-1:1]} + {{(UST_EXP_W - 1) {1'b0}}, noise_exp[0]};
+      from_noise = ({1'b0, peak_exp} <= {1'b0, half} + 9'd59);
+      from_range = ({1'b0, peak_exp} >= {1'b0, half} + 9'd122);
+      if (from_noise) noise_shift = 8'd64 - half;
+      else if (from_range) noise_shift = 8'd1 - half;
+      else noise_shift = 8'd123 - peak_exp;
     end
   endfunction
 
@@ -193,14 +238,6 @@ module ust_user (
     input [D_SHIFT_W-1:0] shift;
     begin
       pow2_scale_complex = {pow2_scale(z[CW-1:W], shift), pow2_scale(z[W-1:0], shift)};
-    end
-  endfunction
-
-  // sigma^2 2^-2s, whose exponent is 127 or 128 by the parity of its own
-  function [W-1:0] sigma2_scaled;
-    input [W-1:0] x;
-    begin
-      sigma2_scaled = {x[W-1], x[FW] ? EXP_ONE : EXP_TWO, x[FW-1:0]};
     end
   endfunction
 
@@ -253,8 +290,13 @@ module ust_user (
   reg [DIM_W-1:0] acc_layer;
   reg [2:0] acc_slot;
   reg [4:0] drain_count;
+  reg acc_first;
+  reg [UST_EXP_W-1:0] acc_peak_a;
+  reg [UST_EXP_W-1:0] acc_peak_b;
   reg [7:0] acc_shift_a;
   reg [7:0] acc_shift_b;
+  reg [UST_L_MAX-1:0] load_live;
+  reg [7:0] user_shift[0:UST_K_MAX-1];
 
   // group handed from the front end to a core
   reg [CTX-1:0] group_valid;
@@ -310,8 +352,6 @@ module ust_user (
   wire [W-1:0] sel_alpha_b = ctl_user_alpha[W*sel_b+:W];
   wire [W-1:0] sel_sigma2_a = ctl_user_sigma2[W*sel_a+:W];
   wire [W-1:0] sel_sigma2_b = ctl_user_sigma2[W*sel_b+:W];
-  wire [W-1:0] sel_scaled_sigma2_a = sigma2_scaled(sel_sigma2_a);
-  wire [W-1:0] sel_scaled_sigma2_b = sigma2_scaled(sel_sigma2_b);
   wire acc_init = (acc_state == AC_SEL);
   wire [LAYER_W-1:0] acc_layer1_a = acc_layer0_a + 1'b1;
   wire [LAYER_W-1:0] acc_layer1_b = acc_layer0_b + 1'b1;
@@ -328,6 +368,55 @@ module ust_user (
   wire [2:0] load_slot = load_to_b ? {1'b1, load_b_row} : {1'b0, load_count[1:0]};
   wire load_capture = load_vld_pipe[UST_RD_LAT-1];
   wire [2:0] load_capture_row = load_row_pipe[3*UST_RD_LAT-1-:3];
+  wire load_done = (acc_state == AC_LOAD) && !load_issue && (load_vld_pipe == {UST_RD_LAT{1'b0}});
+
+  // Largest biased exponent among the parts of the captured row and the peak of its user so far.
+  // Lanes from L up hold stale data and are masked. A zero part adds nothing, and a saturated
+  // one counts as 2^128.
+  wire [UST_EXP_W*2*UST_L_MAX-1:0] load_part_exp;
+  wire [UST_EXP_W*PEAK_MID-1:0] load_mid_exp;
+  wire [UST_EXP_W*4*PEAK_TOP-1:0] load_mid_wide;
+  wire [UST_EXP_W*PEAK_TOP-1:0] load_top_exp;
+  wire [UST_EXP_W-1:0] load_user_peak = load_capture_row[2] ? acc_peak_b : acc_peak_a;
+  wire [UST_EXP_W-1:0] load_peak = peak4(
+      {{((3 - PEAK_TOP) * UST_EXP_W) {1'b0}}, load_top_exp, load_user_peak}
+  );
+  genvar peak_part;
+
+  generate
+    for (peak_part = 0; peak_part < 2 * UST_L_MAX; peak_part = peak_part + 1) begin : g_peak_part
+      assign load_part_exp[UST_EXP_W*peak_part+:UST_EXP_W] = load_live[peak_part/2] ?
+          mem_user_mem_rdata[W*peak_part+FW+:UST_EXP_W] : {UST_EXP_W{1'b0}};
+    end
+    for (peak_part = 0; peak_part < PEAK_MID; peak_part = peak_part + 1) begin : g_peak_mid
+      assign load_mid_exp[UST_EXP_W*peak_part+:UST_EXP_W] = peak4(
+          load_part_exp[4*UST_EXP_W*peak_part+:4*UST_EXP_W]
+      );
+    end
+    for (peak_part = 0; peak_part < 4 * PEAK_TOP; peak_part = peak_part + 1) begin : g_peak_wide
+      if (peak_part < PEAK_MID) begin : g_mid
+        assign load_mid_wide[UST_EXP_W*peak_part+:UST_EXP_W] =
+            load_mid_exp[UST_EXP_W*peak_part+:UST_EXP_W];
+      end else begin : g_pad
+        assign load_mid_wide[UST_EXP_W*peak_part+:UST_EXP_W] = {UST_EXP_W{1'b0}};
+      end
+    end
+    for (peak_part = 0; peak_part < PEAK_TOP; peak_part = peak_part + 1) begin : g_peak_top
+      assign load_top_exp[UST_EXP_W*peak_part+:UST_EXP_W] = peak4(
+          load_mid_wide[4*UST_EXP_W*peak_part+:4*UST_EXP_W]
+      );
+    end
+  endgenerate
+
+  // shift of each user of the pair, and its noise power scaled once the shift is known
+  wire [7:0] load_shift_a = noise_shift(group_sigma2[W*ctx_a+FW+:UST_EXP_W], acc_peak_a);
+  wire [7:0] load_shift_b = noise_shift(group_sigma2[W*ctx_b+FW+:UST_EXP_W], acc_peak_b);
+  wire [D_SHIFT_W-1:0] acc_noise_shift_a = {acc_shift_a[7], acc_shift_a, 1'b0};
+  wire [D_SHIFT_W-1:0] acc_noise_shift_b = {acc_shift_b[7], acc_shift_b, 1'b0};
+  wire [W-1:0] acc_noise_a = pow2_scale(group_sigma2[W*ctx_a+:W], acc_noise_shift_a);
+  wire [W-1:0] acc_noise_b = pow2_scale(group_sigma2[W*ctx_b+:W], acc_noise_shift_b);
+  wire [D_SHIFT_W-1:0] lane_shift_a = {{(D_SHIFT_W - 8) {acc_shift_a[7]}}, acc_shift_a};
+  wire [D_SHIFT_W-1:0] lane_shift_b = {{(D_SHIFT_W - 8) {acc_shift_b[7]}}, acc_shift_b};
 
   // The request and its row leave from registers, formed a cycle ahead from the next load
   // count, because the memory decodes the row straight into the banks of its staging region.
@@ -416,7 +505,9 @@ module ust_user (
       acc_slot <= 3'd0;
       drain_count <= 5'd0;
       group_valid <= {CTX{1'b0}};
+      acc_first <= 1'b0;
     end else begin
+      acc_first <= load_done;
       case (acc_state)
         AC_IDLE: begin
           if (user_go) begin
@@ -499,6 +590,8 @@ module ust_user (
   end
 
   // context of the pair in the front end, and its group entries
+  integer live_lane;
+
   always @(posedge clk) begin
     if (acc_init) begin
       acc_nrx_a <= sel_nrx_a;
@@ -514,10 +607,31 @@ module ust_user (
       group_layer0[LAYER_W*ctx_b+:LAYER_W] <= sel_layer0_b[LAYER_W-1:0];
       group_alpha[W*ctx_a+:W] <= sel_alpha_a;
       group_alpha[W*ctx_b+:W] <= sel_alpha_b;
-      group_sigma2[W*ctx_a+:W] <= sel_scaled_sigma2_a;
-      group_sigma2[W*ctx_b+:W] <= sel_scaled_sigma2_b;
-      acc_shift_a <= half_exp_shift(sel_sigma2_a[W-2:FW]);
-      acc_shift_b <= half_exp_shift(sel_sigma2_b[W-2:FW]);
+      group_sigma2[W*ctx_a+:W] <= sel_sigma2_a;
+      group_sigma2[W*ctx_b+:W] <= sel_sigma2_b;
+      for (live_lane = 0; live_lane < UST_L_MAX; live_lane = live_lane + 1) begin
+        load_live[live_lane] <= (live_lane < ctl_job_l);
+      end
+    end
+    if (acc_first) begin
+      group_sigma2[W*ctx_a+:W] <= acc_noise_a;
+      group_sigma2[W*ctx_b+:W] <= acc_noise_b;
+    end
+
+    // largest part of each user's rows, and the shifts once the last row is in
+    if (acc_init) begin
+      acc_peak_a <= {UST_EXP_W{1'b0}};
+      acc_peak_b <= {UST_EXP_W{1'b0}};
+    end else if (load_capture && load_capture_row[2]) begin
+      acc_peak_b <= load_peak;
+    end else if (load_capture) begin
+      acc_peak_a <= load_peak;
+    end
+    if (load_done) begin
+      acc_shift_a <= load_shift_a;
+      acc_shift_b <= load_shift_b;
+      user_shift[sel_a] <= load_shift_a;
+      if (acc_two) user_shift[sel_b] <= load_shift_b;
     end
   end
 
@@ -539,8 +653,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue0),
-      .lane_a(user_rowbuf_a[{acc_rows0[3:2], acc_layer_idx}]),
-      .lane_b(user_rowbuf_a[{acc_rows0[1:0], acc_layer_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_a[{acc_rows0[3:2], acc_layer_idx}], lane_shift_a)),
+      .lane_b(pow2_scale_complex(user_rowbuf_a[{acc_rows0[1:0], acc_layer_idx}], lane_shift_a)),
       .lane_tag({ctx_a, acc_pair0}),
       .lane_read_tag(lane_read_tag[0]),
       .lane_acc(acc_r[lane_read_tag[0]]),
@@ -555,8 +669,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue1),
-      .lane_a(user_rowbuf_a[{acc_rows1[3:2], acc_layer_idx}]),
-      .lane_b(user_rowbuf_a[{acc_rows1[1:0], acc_layer_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_a[{acc_rows1[3:2], acc_layer_idx}], lane_shift_a)),
+      .lane_b(pow2_scale_complex(user_rowbuf_a[{acc_rows1[1:0], acc_layer_idx}], lane_shift_a)),
       .lane_tag({ctx_a, acc_pair1}),
       .lane_read_tag(lane_read_tag[1]),
       .lane_acc(acc_r[lane_read_tag[1]]),
@@ -571,8 +685,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue2),
-      .lane_a(user_rowbuf_b[{acc_rows0[3:2], acc_layer_idx}]),
-      .lane_b(user_rowbuf_b[{acc_rows0[1:0], acc_layer_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_b[{acc_rows0[3:2], acc_layer_idx}], lane_shift_b)),
+      .lane_b(pow2_scale_complex(user_rowbuf_b[{acc_rows0[1:0], acc_layer_idx}], lane_shift_b)),
       .lane_tag({ctx_b, acc_pair0}),
       .lane_read_tag(lane_read_tag[2]),
       .lane_acc(acc_r[lane_read_tag[2]]),
@@ -587,8 +701,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue3),
-      .lane_a(user_rowbuf_b[{acc_rows1[3:2], acc_layer_idx}]),
-      .lane_b(user_rowbuf_b[{acc_rows1[1:0], acc_layer_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_b[{acc_rows1[3:2], acc_layer_idx}], lane_shift_b)),
+      .lane_b(pow2_scale_complex(user_rowbuf_b[{acc_rows1[1:0], acc_layer_idx}], lane_shift_b)),
       .lane_tag({ctx_b, acc_pair1}),
       .lane_read_tag(lane_read_tag[3]),
       .lane_acc(acc_r[lane_read_tag[3]]),
@@ -603,8 +717,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue4),
-      .lane_a(user_rowbuf_a[{acc_rows0[3:2], acc_odd_idx}]),
-      .lane_b(user_rowbuf_a[{acc_rows0[1:0], acc_odd_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_a[{acc_rows0[3:2], acc_odd_idx}], lane_shift_a)),
+      .lane_b(pow2_scale_complex(user_rowbuf_a[{acc_rows0[1:0], acc_odd_idx}], lane_shift_a)),
       .lane_tag({ctx_a, acc_pair0}),
       .lane_read_tag(lane_read_tag[4]),
       .lane_acc(acc_o[lane_read_tag[4]]),
@@ -619,8 +733,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue5),
-      .lane_a(user_rowbuf_a[{acc_rows1[3:2], acc_odd_idx}]),
-      .lane_b(user_rowbuf_a[{acc_rows1[1:0], acc_odd_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_a[{acc_rows1[3:2], acc_odd_idx}], lane_shift_a)),
+      .lane_b(pow2_scale_complex(user_rowbuf_a[{acc_rows1[1:0], acc_odd_idx}], lane_shift_a)),
       .lane_tag({ctx_a, acc_pair1}),
       .lane_read_tag(lane_read_tag[5]),
       .lane_acc(acc_o[lane_read_tag[5]]),
@@ -635,8 +749,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue6),
-      .lane_a(user_rowbuf_b[{acc_rows0[3:2], acc_odd_idx}]),
-      .lane_b(user_rowbuf_b[{acc_rows0[1:0], acc_odd_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_b[{acc_rows0[3:2], acc_odd_idx}], lane_shift_b)),
+      .lane_b(pow2_scale_complex(user_rowbuf_b[{acc_rows0[1:0], acc_odd_idx}], lane_shift_b)),
       .lane_tag({ctx_b, acc_pair0}),
       .lane_read_tag(lane_read_tag[6]),
       .lane_acc(acc_o[lane_read_tag[6]]),
@@ -651,8 +765,8 @@ module ust_user (
       .clk(clk),
       .rst_n(rst_n),
       .lane_issue(acc_issue7),
-      .lane_a(user_rowbuf_b[{acc_rows1[3:2], acc_odd_idx}]),
-      .lane_b(user_rowbuf_b[{acc_rows1[1:0], acc_odd_idx}]),
+      .lane_a(pow2_scale_complex(user_rowbuf_b[{acc_rows1[3:2], acc_odd_idx}], lane_shift_b)),
+      .lane_b(pow2_scale_complex(user_rowbuf_b[{acc_rows1[1:0], acc_odd_idx}], lane_shift_b)),
       .lane_tag({ctx_b, acc_pair1}),
       .lane_read_tag(lane_read_tag[7]),
       .lane_acc(acc_o[lane_read_tag[7]]),
@@ -661,20 +775,7 @@ module ust_user (
       .lane_wb_data(lane_wb_data[7])
   );
 
-  // Rows are scaled by 2^-s_k of their user as they are captured. The memory's read data leave
-  // a register, so the exponent add fits ahead of the row buffer writes.
-  wire [7:0] load_shift = load_capture_row[2] ? acc_shift_b : acc_shift_a;
-  wire [D_SHIFT_W-1:0] load_shift_wide = {{(D_SHIFT_W - 8) {load_shift[7]}}, load_shift};
-  wire [CW*UST_L_MAX-1:0] load_lanes;
-  genvar load_lane;
-
-  generate
-    for (load_lane = 0; load_lane < UST_L_MAX; load_lane = load_lane + 1) begin : g_load_scale
-      assign load_lanes[CW*load_lane+:CW] = pow2_scale_complex(
-          mem_user_mem_rdata[CW*load_lane+:CW], load_shift_wide
-      );
-    end
-  endgenerate
+  wire [CW*UST_L_MAX-1:0] load_lanes = mem_user_mem_rdata[CW*UST_L_MAX-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,26 +786,18 @@ module ust_user (
   end
 
   integer pair_idx;
+  integer entry;
   integer lane;
   integer wb_lane;
 
   always @(posedge clk) begin
     load_row_pipe <= {load_row_pipe[3*UST_RD_LAT-4:0], load_slot};
 
-    // sums start from the scaled sigma^2 on the diagonal
     if (acc_init) begin
       for (pair_idx = 0; pair_idx < 16; pair_idx = pair_idx + 1) begin
         acc_r[{ctx_a, pair_idx[3:0]}] <= {CW{1'b0}};
         acc_r[{ctx_b, pair_idx[3:0]}] <= {CW{1'b0}};
       end
-      acc_r[{ctx_a, 4'd0}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
-      acc_r[{ctx_a, 4'd2}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
-      acc_r[{ctx_a, 4'd5}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
-      acc_r[{ctx_a, 4'd9}] <= {{W{1'b0}}, sel_scaled_sigma2_a};
-      acc_r[{ctx_b, 4'd0}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
-      acc_r[{ctx_b, 4'd2}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
-      acc_r[{ctx_b, 4'd5}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
-      acc_r[{ctx_b, 4'd9}] <= {{W{1'b0}}, sel_scaled_sigma2_b};
       for (pair_idx = 0; pair_idx < 8; pair_idx = pair_idx + 1) begin
         acc_x[{ctx_a, pair_idx[2:0]}] <= {CW{1'b0}};
         acc_x[{ctx_b, pair_idx[2:0]}] <= {CW{1'b0}};
@@ -712,6 +805,25 @@ module ust_user (
       for (pair_idx = 0; pair_idx < 16; pair_idx = pair_idx + 1) begin
         acc_o[{ctx_a, pair_idx[3:0]}] <= {CW{1'b0}};
         acc_o[{ctx_b, pair_idx[3:0]}] <= {CW{1'b0}};
+      end
+    end
+
+    // Rows are held unscaled until the pair's shifts are known, as the last row arrives. The
+    // lanes scale their operands, and the first cycle of AC_ACC scales the own-layer entries
+    // in place and starts the diagonal sums from the scaled noise power. A lane reads its sum
+    // UST_CMUL_LAT + 1 cycles after issue, so the diagonal is in place first.
+    if (acc_first) begin
+      acc_r[{ctx_a, 4'd0}] <= {{W{1'b0}}, acc_noise_a};
+      acc_r[{ctx_a, 4'd2}] <= {{W{1'b0}}, acc_noise_a};
+      acc_r[{ctx_a, 4'd5}] <= {{W{1'b0}}, acc_noise_a};
+      acc_r[{ctx_a, 4'd9}] <= {{W{1'b0}}, acc_noise_a};
+      acc_r[{ctx_b, 4'd0}] <= {{W{1'b0}}, acc_noise_b};
+      acc_r[{ctx_b, 4'd2}] <= {{W{1'b0}}, acc_noise_b};
+      acc_r[{ctx_b, 4'd5}] <= {{W{1'b0}}, acc_noise_b};
+      acc_r[{ctx_b, 4'd9}] <= {{W{1'b0}}, acc_noise_b};
+      for (entry = 0; entry < 8; entry = entry + 1) begin
+        acc_x[{ctx_a, entry[2:0]}] <= pow2_scale_complex(acc_x[{ctx_a, entry[2:0]}], lane_shift_a);
+        acc_x[{ctx_b, entry[2:0]}] <= pow2_scale_complex(acc_x[{ctx_b, entry[2:0]}], lane_shift_b);
       end
     end
     for (wb_lane = 0; wb_lane < 4; wb_lane = wb_lane + 1) begin
@@ -920,7 +1032,6 @@ module ust_user (
   // search.
   wire [LAYER_W-1:0] t_layer = mac_t_layer[LAYER_W-1:0];
   wire [USER_SEL_W-1:0] t_user = ctl_layer_user[USER_W*t_layer+:USER_SEL_W];
-  wire [UST_EXP_W-1:0] t_sigma2_exp = ctl_user_sigma2[W*t_user+FW+:UST_EXP_W];
 
   ust_ram_1r1w #(
       .DEPTH(T_DEPTH),
@@ -959,7 +1070,7 @@ module ust_user (
   end
 
   always @(posedge clk) begin
-    if (mac_t_req) t_shift_s1 <= half_exp_shift(t_sigma2_exp);
+    if (mac_t_req) t_shift_s1 <= user_shift[t_user];
     if (chol_d_req) d_shift_s1 <= pwr_d_shift;
     if (t_rd_s1) begin
       user_t_data <= pow2_scale_complex(t_rd_data, {{(D_SHIFT_W - 8) {t_shift_s1[7]}}, t_shift_s1});

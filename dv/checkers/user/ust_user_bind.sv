@@ -23,7 +23,14 @@ bind ust_user ust_user_chk u_user_chk (
     .core0_t_wr(core0_t_wr),
     .core1_t_wr(core1_t_wr),
     .core0_d_wr(core0_d_wr),
-    .core1_d_wr(core1_d_wr)
+    .core1_d_wr(core1_d_wr),
+    .acc_two(acc_two),
+    .load_done(load_done),
+    .load_shift_a(load_shift_a),
+    .load_shift_b(load_shift_b),
+    .acc_first(acc_first),
+    .acc_noise_a(acc_noise_a),
+    .acc_noise_b(acc_noise_b)
 );
 
 bind ust_user_core ust_user_core_chk u_core_chk (

@@ -23,7 +23,14 @@ module ust_user_chk (
     input logic core0_t_wr,
     input logic core1_t_wr,
     input logic core0_d_wr,
-    input logic core1_d_wr
+    input logic core1_d_wr,
+    input logic acc_two,
+    input logic load_done,
+    input logic [7:0] load_shift_a,
+    input logic [7:0] load_shift_b,
+    input logic acc_first,
+    input logic [31:0] acc_noise_a,
+    input logic [31:0] acc_noise_b
 );
 
   localparam logic [2:0] RGN_HVS = 3'd4;
@@ -31,6 +38,17 @@ module ust_user_chk (
   localparam logic [2:0] AC_HOLD = 3'd6;
 
   logic active;
+  logic shift_a_ok;
+  logic shift_b_ok;
+  logic noise_a_ok;
+  logic noise_b_ok;
+
+  always_comb begin
+    shift_a_ok = $signed(load_shift_a) >= -8'sd126 && $signed(load_shift_a) <= 8'sd63;
+    shift_b_ok = $signed(load_shift_b) >= -8'sd126 && $signed(load_shift_b) <= 8'sd63;
+    noise_a_ok = acc_noise_a[30:23] != 8'd0 && acc_noise_a[30:23] != 8'd255;
+    noise_b_ok = acc_noise_b[30:23] != 8'd0 && acc_noise_b[30:23] != 8'd255;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
@@ -79,6 +97,14 @@ module ust_user_chk (
   a_fin_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       fin_go |-> !take0 && !take1 && core0_idle && core1_idle);
+
+  // -s_k of each user of the pair, and its scaled noise power, which neither flushes nor saturates
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_done |-> shift_a_ok && (!acc_two || shift_b_ok));
+  a_noise_scaled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_first |-> noise_a_ok && (!acc_two || noise_b_ok));
 
   // one write port each for T and D
   a_t_write_one :
