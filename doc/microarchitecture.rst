@@ -301,7 +301,7 @@ The first pivot is recognised as the sum written to register R00, which no other
 The lone form forms NUM = p_3 W_k from the last pivot p_3 of the scaled R'. Wherever the
 interface specification keeps the values of step 2 in range ("Number formats"), NUM stays in range
 too. When the last term does not set s_k, p_3 is below 5 and W_k below 2^125. When it does, the
-scaled noise power is below 2^-124, so NUM is below 2^250 sigma_k^2 2^-2s_k and thus below 2^126.
+scaled noise power is below 2^-98, so NUM is below 2^224 sigma_k^2 2^-2s_k and thus below 2^126.
 Beyond that range NUM can saturate while W_k, L_k, Z_k and T_k lie in range, and T_k is then lost.
 Its sum carries column 1 in the program word, and a saturated result of an add so marked also sets
 ``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k, but it adds
@@ -343,8 +343,8 @@ and adds nothing, and a saturated part has exponent 255 and counts as 2^128. The
 compared four at a time, each with every other, so that three levels of one compare and a select
 cover the 2 L_max parts and the register. In the cycle that ends the load, after the last row is
 captured, both users' -s_k are formed from H and the exponent E of sigma_k^2. With c = ceil(E / 2)
-the three terms of s_k are c - 64, H - 123 and c - 1, so the shift is a compare of H with c + 59 and
-c + 122 and a select of three differences.
+the three terms of s_k are c - 64, H - 123 and c - 14, so the shift is a compare of H with c + 59 and
+c + 109 and a select of three differences.
 
 .. list-table::
    :header-rows: 1
@@ -358,7 +358,7 @@ c + 122 and a select of three differences.
        selected
    * - ``acc_shift_a``, ``acc_shift_b``
      - 8, signed
-     - -s_k of the pair's users, -126 to 63, written in the cycle that ends the load
+     - -s_k of the pair's users, -113 to 63, written in the cycle that ends the load
    * - ``user_shift``
      - 8, signed, one entry a user
      - -s_k, written with ``acc_shift_a`` and ``acc_shift_b`` and read for T
@@ -371,7 +371,7 @@ The eight lanes scale their operands by 2^-s_k of their user (lanes 0, 1, 4 and 
 user, 2, 3, 6 and 7 for the second) between the row buffer read and the operand registers. In the
 first cycle of AC_ACC the own-layer entries of both users are scaled in place, and the four
 diagonal sums of each user (entries 0, 2, 5 and 9) and its noise power in ``group_sigma2`` are
-written with sigma_k^2 2^-2s_k. That value lies in [2^-126, 4), so it never flushes. A lane reads
+written with sigma_k^2 2^-2s_k. That value lies in [2^-100, 4), so it never flushes. A lane reads
 its sum UST_CMUL_LAT + 1 cycles after issue, so the diagonal is in place before the first product
 reaches it. The scaled noise power is also the value that replaces a non-positive pivot. Every
 scale uses the same exponent add, with +0 below the range and saturation above it.

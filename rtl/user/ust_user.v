@@ -194,7 +194,7 @@ module ust_user (
   endfunction
 
   // -s_k from the biased exponents E of sigma_k^2 and H of the largest part of the user's rows.
-  // With c = ceil(E / 2) the three terms of s_k are c - 64, H - 123 and c - 1, and an all-zero
+  // With c = ceil(E / 2) the three terms of s_k are c - 64, H - 123 and c - 14, and an all-zero
   // user has H = 0, below the first term.
   function [7:0] noise_shift;
     input [UST_EXP_W-1:0] noise_exp;
@@ -205,9 +205,9 @@ module ust_user (
     begin
       half = {1'b0, noise_exp[UST_EXP_W-1:1]} + {{(UST_EXP_W - 1) {1'b0}}, noise_exp[0]};
       from_noise = ({1'b0, peak_exp} <= {1'b0, half} + 9'd59);
-      from_range = ({1'b0, peak_exp} >= {1'b0, half} + 9'd122);
+      from_range = ({1'b0, peak_exp} >= {1'b0, half} + 9'd109);
       if (from_noise) noise_shift = 8'd64 - half;
-      else if (from_range) noise_shift = 8'd1 - half;
+      else if (from_range) noise_shift = 8'd14 - half;
       else noise_shift = 8'd123 - peak_exp;
     end
   endfunction

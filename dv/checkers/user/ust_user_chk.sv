@@ -44,8 +44,8 @@ module ust_user_chk (
   logic noise_b_ok;
 
   always_comb begin
-    shift_a_ok = $signed(load_shift_a) >= -8'sd126 && $signed(load_shift_a) <= 8'sd63;
-    shift_b_ok = $signed(load_shift_b) >= -8'sd126 && $signed(load_shift_b) <= 8'sd63;
+    shift_a_ok = $signed(load_shift_a) >= -8'sd113 && $signed(load_shift_a) <= 8'sd63;
+    shift_b_ok = $signed(load_shift_b) >= -8'sd113 && $signed(load_shift_b) <= 8'sd63;
     noise_a_ok = acc_noise_a[30:23] != 8'd0 && acc_noise_a[30:23] != 8'd255;
     noise_b_ok = acc_noise_b[30:23] != 8'd0 && acc_noise_b[30:23] != 8'd255;
   end
