@@ -779,7 +779,8 @@ Algorithm
      - ``test_range_user.test_high_channel_seeds`` (seeds 0 to 5 of each channel)
      - not measured
    * - a user whose noise power and rows lie at the top of the wide range (R'_k above the largest
-       wide value) or at its bottom, held to float64
+       wide value) or at its bottom, held to float64. The row term sets s_k at both ends and no
+       part flushes when scaled.
      - ``test_user.test_noise_range_ends``
      - not measured
    * - the lone single-stream user of the last pair with p_3 W_k above the largest wide value
@@ -790,14 +791,59 @@ Algorithm
        below the range and saturated above it, against float64 and the format's rules
      - ``test_user.test_d_shift``
      - not measured
-   * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``
+   * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``: sigma^2 = 2^-100
+       and a part at 2^80, so that R'_k itself lies near 2^161 and the last term caps s_k at 13.
+       The other user is held to float64.
      - ``test_user.test_numeric_saturated_pivot``
      - not measured
-   * - the lone single-stream user's NUM = p_3 W_k above the largest wide value with W_k and T_k in
-       range (K = 2, N = (1, 4), d = (1, 1), sigma^2 = 2, the own layer on rows 0 to 2 at an SNR
-       of 2^64 and the other layer on row 3 at an INR of 2^64), ``NUMERIC``, with the rates, D and
-       the other user's T held to float64
+   * - a part at 2^75 on the first or the second row of R'_k against a noise power of 2^10 or 1,
+       where the noise term alone would saturate that pivot of the scaled R'_k. The last term sets
+       s_k, ``NUMERIC`` is clear and both users are held to float64.
+     - ``test_user.test_pivot_in_range_by_row_scale``
+     - not measured
+   * - the lone single-stream user at an SNR and an INR of 2^64 (K = 2, N = (1, 4), d = (1, 1),
+       sigma^2 = 2, the own layer on rows 0 to 2 and the other layer on row 3), whose
+       NUM = p_3 W_k lies above the largest wide value unscaled and inside it at s_k.
+       ``NUMERIC`` is clear and the rates, T and D of both users are held to float64.
+     - ``test_user.test_lone_user_snr_inr_2_64_held``
+     - not measured
+   * - the lone single-stream user's NUM = p_3 W_k above the largest wide value at s_k, with W_k
+       near 2^100 and R'_k inside the range (the same shape, sigma^2 = 2^-100, the own layer at an
+       SNR of 2^98 and the other layer at an INR of 2^160, so W_k p_3 lies above 2^250 sigma^2).
+       ``NUMERIC`` is set and T_k is zero, with the rates, D and the other user's T held to
+       float64.
      - ``test_user.test_lone_user_num_saturates``
+     - not measured
+   * - single-row users whose noise power lies 2^129 below the interference that each receives:
+       the matched-filter start of H rows 16 (1, 0, 0, 0) and 16 (1, 1, 0, 0) at P = 1 with
+       sigma^2 = 0x022aaaab, and six drawn jobs of two and three users with rows at 2^20 to 2^60.
+       ``NUMERIC`` is clear and the rates, T and D are held to float64.
+     - ``test_user.test_interference_2_129_above_noise``
+     - not measured
+   * - a user of two rows whose first row receives 2^129 times its noise power and whose second
+       receives exactly zero, so the second pivot of R'_k is sigma_k^2, with the interfering part
+       at 2^4, 2^40 and 2^90. ``NUMERIC`` is clear and both users are held to float64.
+     - ``test_user.test_zero_interference_row_beside_2_129``
+     - not measured
+   * - the last term setting s_k: sigma^2 = 2^-100 for four users of two rows at 2^20 and 2^-20
+       in each combination. Three users take s_k = 13 from the last term and one from its rows.
+       ``NUMERIC`` is clear and every user is held to float64.
+     - ``test_user.test_last_term_sets_shift``
+     - not measured
+   * - the lanes at or above L holding saturated, very large, very small and flushed parts. The
+       results equal those of the same job with zeros there, bit for bit, and are held to float64.
+       Two users have parts that would flush at the last term's shift.
+     - ``test_user.test_spare_lanes_ignored``
+     - not measured
+   * - rows of zeros with random signs and fractions beside one small nonzero part in an own
+       layer, from which h_k is taken: the row term sets s_k (sigma^2 = 2^-100, part near 2^-40),
+       or the noise term does and the part would flush at the last term's shift (sigma^2 = 1,
+       part near 2^-100). Every user is held to float64.
+     - ``test_user.test_flushed_parts_beside_small_part``
+     - not measured
+   * - noise powers near 1e38 for every user of a mixed job, with rows near 2^56 (noise term) and
+       2^64 (row term, R'_k above the largest wide value), held to float64
+     - ``test_user.test_high_noise_held``
      - not measured
    * - first pivot of C_k for d_k = 2 without cancellation
      - ``test_user.test_aligned_rows``

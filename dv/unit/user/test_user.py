@@ -175,6 +175,7 @@ class Harness:
         self.rows_plan = []
         self.reads = []
         self.flush_rows = set()
+        self.spare_lanes = None
 
     async def run(self):
         dut = self.dut
@@ -200,8 +201,10 @@ class Harness:
                 value = self.flushed() << 32 | self.flushed()
             elif lane < self.hv.shape[1]:
                 value = cw(self.hv[row, lane])
-            else:
+            elif self.spare_lanes is None:
                 value = self.rng.getrandbits(64)
+            else:
+                value = self.spare_lanes[(row + lane) % len(self.spare_lanes)]
             bits |= value << (64 * lane)
         return bits
 
@@ -751,14 +754,20 @@ async def test_guard_and_convergence(dut):
 
 
 WIDE_MAX = wf(0x7F7F_FFFF)
+WIDE_MIN = 2.0 ** -126
+
+
+def received(job, hv, k):
+    """The interference that user k's rows receive from the other users' layers, in float64."""
+    rows = slice(job.row0[k], job.row0[k] + job.nrx[k])
+    own = range(job.layer0[k], job.layer0[k] + job.nstr[k])
+    other = hv[rows, [l for l in range(job.l) if l not in own]]
+    return other @ other.conj().T
 
 
 def interference(job, hv, k):
     """R'_k in float64."""
-    rows = slice(job.row0[k], job.row0[k] + job.nrx[k])
-    own = range(job.layer0[k], job.layer0[k] + job.nstr[k])
-    other = hv[rows, [l for l in range(job.l) if l not in own]]
-    return other @ other.conj().T + job.sigma2[k] * np.eye(job.nrx[k])
+    return received(job, hv, k) + job.sigma2[k] * np.eye(job.nrx[k])
 
 
 def user_rows(job, hv, k, factor):
@@ -767,11 +776,38 @@ def user_rows(job, hv, k, factor):
     return round_hv(hv)
 
 
+def exponent(x):
+    return math.frexp(abs(x))[1] - 1
+
+
+def user_parts(job, hv, k):
+    """The nonzero real and imaginary parts of user k's rows over the job's layers."""
+    rows = hv[job.row0[k]:job.row0[k] + job.nrx[k], :job.l].ravel()
+    return [p for z in rows for p in (z.real, z.imag) if p != 0]
+
+
+def row_scale(job, hv, k):
+    """s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 126) / 2)) and the term that sets it:
+    noise, rows or last."""
+    e = exponent(job.sigma2[k])
+    noise, last = e // 2, (e + 126) // 2
+    parts = user_parts(job, hv, k)
+    low = max(noise, max(exponent(p) for p in parts) + 4) if parts else noise
+    if low > last:
+        return last, "last"
+    return low, "rows" if low > noise else "noise"
+
+
+def largest_square(job, hv, k):
+    return max(p * p for p in user_parts(job, hv, k))
+
+
 @cocotb.test()
 async def test_noise_range_ends(dut):
     """A user whose noise power and rows lie at either end of the wide range. At the top R'_1
     lies above the largest wide value, at the bottom the squares of its rows lie near the
-    smallest. T_1, D_1 and r_1 must still match float64."""
+    smallest. The row term sets s_1 at both ends and no part flushes when scaled. T_1, D_1 and
+    r_1 must still match float64."""
     harness = await setup(dut, 14)
     rng = np.random.default_rng(34)
     for sigma2, factor, label in ((1.0e38, 2.0 ** 64, "top"), (1.5e-38, 2.0 ** -63, "bottom")):
@@ -786,10 +822,14 @@ async def test_noise_range_ends(dut):
         else:
             least = np.min(np.abs(rows) ** 2)
             assert least < 2.0 ** -126, f"the squares of the rows reach down to {least:.3g} only"
+        shift, term = row_scale(job, hv, 1)
+        assert term == "rows", f"s_1 = {shift} is set by the {term} term"
+        smallest = min(abs(p) for p in user_parts(job, hv, 1))
+        assert smallest * 2.0 ** -shift >= WIDE_MIN, f"a part of {smallest:.3g} flushes"
         got, _, worst = await one_job(dut, harness, job, hv)
         assert got["numeric"] == 0
         dut._log.info(f"{label}: sigma^2 {job.sigma2[1]:.3g}, R'_1 diagonal up to {peak:.3g}, "
-                      f"worst {worst:.2e}")
+                      f"s_1 {shift}, worst {worst:.2e}")
 
 
 @cocotb.test()
@@ -818,35 +858,73 @@ async def test_lone_user_num_range(dut):
     dut._log.info(f"W_1 {ref[1]['w'][0, 0].real:.4g}, NUM {num:.3g}, worst {worst:.2e}")
 
 
-@cocotb.test()
-async def test_lone_user_num_saturates(dut):
-    """The range audit's case, in which the lone single-stream user's NUM = p_3 W_1 passes the
-    wide range while W_1, L_1, Z_1 and T_1 stay inside it. K = 2, N = (1, 4), d = (1, 1),
-    sigma^2 = 2 and alpha = 1. User 1's own layer lies on its rows 0 to 2 at an SNR of 2^64 and
-    user 0's layer on its row 3 at an INR of 2^64. NUMERIC must be set. The rates, D and user 0's
-    T are held to float64, and T_1, which the saturated NUM leaves wrong, is logged only."""
-    harness = await setup(dut, 18)
-    rng = np.random.default_rng(38)
-    job = Job([1, 4], [1, 1], [1.0, 1.0], [2.0, 2.0])
+def lone_user_job(rng, sigma2, snr, inr):
+    """K = 2, N = (1, 4), d = (1, 1) and alpha = 1. User 1's own layer lies on its rows 0 to 2 at
+    snr each and user 0's layer on its row 3 at inr. Returns the job, HV, the float64 factors,
+    W_1 and NUM = p_3 W_1 unscaled."""
+    job = Job([1, 4], [1, 1], [1.0, 1.0], sigma2)
     hv = np.zeros((5, 2), dtype=complex)
     hv[0] = [0.75 - 0.5j, 0.25 + 0.5j]
-    level = math.sqrt(2.0 ** 64 * job.sigma2[1])
     phases = np.exp(2j * math.pi * rng.random(4))
-    hv[1:4, 1] = level * phases[:3]
-    hv[4, 0] = level * phases[3]
+    hv[1:4, 1] = math.sqrt(snr * job.sigma2[1]) * phases[:3]
+    hv[4, 0] = math.sqrt(inr * job.sigma2[1]) * phases[3]
     hv = round_hv(hv)
     ref, _ = user_reference(job, hv)
     low = np.linalg.cholesky(interference(job, hv, 1))
-    num = low[3, 3].real ** 2 * ref[1]["w"][0, 0].real
-    assert num > WIDE_MAX > ref[1]["w"][0, 0].real, f"NUM {num:.3g}, W_1 {ref[1]['w'][0, 0]:.3g}"
+    weight = ref[1]["w"][0, 0].real
+    return job, hv, ref, weight, low[3, 3].real ** 2 * weight
+
+
+@cocotb.test()
+async def test_lone_user_snr_inr_2_64_held(dut):
+    """The lone single-stream user at an SNR and an INR of 2^64: K = 2, N = (1, 4), d = (1, 1),
+    sigma^2 = 2 and alpha = 1, user 1's own layer on its rows 0 to 2 and user 0's layer on its
+    row 3. NUM = p_3 W_1 lies above the largest wide value unscaled and at the noise term's
+    shift, and inside the range at s_1. NUMERIC must be clear, and the rates, T and D of both
+    users are held to float64."""
+    harness = await setup(dut, 18)
+    rng = np.random.default_rng(38)
+    job, hv, ref, weight, num = lone_user_job(rng, [2.0, 2.0], 2.0 ** 64, 2.0 ** 64)
+    shift, term = row_scale(job, hv, 1)
+    noise_shift = exponent(job.sigma2[1]) // 2
+    assert num > WIDE_MAX > weight, f"NUM {num:.3g}, W_1 {weight:.3g}"
+    assert num * 2.0 ** (-2 * noise_shift) > WIDE_MAX, "NUM in range at the noise term's shift"
+    assert num * 2.0 ** (-2 * shift) < WIDE_MAX, f"NUM {num:.3g} above the range at s_1 = {shift}"
+    got, _, worst = await one_job(dut, harness, job, hv)
+    assert solo(job, got["where"], 1), f"user 1 ran at {got['where'][1]}"
+    assert got["numeric"] == 0, "NUMERIC set"
+    dut._log.info(f"NUM {num:.3g}, W_1 {weight:.4g}, s_1 {shift} by the {term} term, "
+                  f"worst {worst:.2e}")
+
+
+@cocotb.test()
+async def test_lone_user_num_saturates(dut):
+    """The lone single-stream user's NUM = p_3 W_1 above the range at s_1, while W_1 stays below
+    2^125 and R'_1 inside the wide range. K = 2, N = (1, 4), d = (1, 1), alpha = 1, sigma^2 of 2
+    for user 0 and 2^-100 for user 1, whose own layer lies on its rows 0 to 2 at an SNR of 2^98
+    and user 0's layer on its row 3 at an INR of 2^160. W_1 p_3 is then above 2^250 sigma_1^2.
+    NUMERIC must be set and T_1 must be zero. The rates, D and user 0's T are held to
+    float64."""
+    harness = await setup(dut, 19)
+    rng = np.random.default_rng(39)
+    job, hv, ref, weight, num = lone_user_job(rng, [2.0, 2.0 ** -100], 2.0 ** 98, 2.0 ** 160)
+    shift, term = row_scale(job, hv, 1)
+    peak = np.max(np.diag(interference(job, hv, 1)).real)
+    assert weight < 2.0 ** 125 and peak < WIDE_MAX, f"W_1 {weight:.3g}, R'_1 up to {peak:.3g}"
+    assert weight * peak > 2.0 ** 250 * job.sigma2[1], "W_1 R'_1 inside the range of step 2"
+    assert num * 2.0 ** (-2 * shift) > WIDE_MAX, f"NUM in range at s_1 = {shift}"
     job.drive(dut)
     got = await run_iteration(dut, harness, job, hv, 1)
     assert solo(job, got["where"], 1), f"user 1 ran at {got['where'][1]}"
     for k in range(job.k):
         assert rate_ok(got["rates"][k], ref[k]["rate"]), (k, got["rates"][k], ref[k]["rate"])
     await check_factors(dut, job, ref, skip_t_users=(1,))
+    t_got, _ = await read_factors(dut, job)
+    t_one = {q: t_got[(job.layer0[1], q)] for q in range(4) if t_got[(job.layer0[1], q)]}
     assert got["numeric"] == 1, "the saturated NUM of the lone user is not flagged"
-    dut._log.info(f"NUM {num:.3g}, W_1 {ref[1]['w'][0, 0].real:.4g}")
+    assert not t_one, f"T_1 not zero: {t_one}"
+    dut._log.info(f"NUM {num:.3g} unscaled, {num * 2.0 ** (-2 * shift):.3g} at s_1 {shift} "
+                  f"by the {term} term, W_1 {weight:.4g}")
 
 
 D_SHIFT_W = 10
@@ -905,20 +983,48 @@ async def test_d_shift(dut):
     assert not misses, f"{len(misses)} misses of D 2^shift"
 
 
+def pivot_job(pivot, sigma2, level):
+    """User 0 of two rows with a part at level on row pivot of the other user's layer."""
+    job = Job([2, 1], [1, 1], [1.0, 1.0], [sigma2, 1.0])
+    hv = np.zeros((3, 2), dtype=complex)
+    hv[0] = [0.75 + 0.25j, 0.5]
+    hv[1] = [0.5 - 0.25j, 0.5j]
+    hv[pivot, 1] = level * (1 - 1j)
+    hv[2] = [1.0 - 0.5j, 0.5j]
+    return job, hv
+
+
+@cocotb.test()
+async def test_pivot_in_range_by_row_scale(dut):
+    """A part at 2^75 on the first or the second row of R'_0, against a noise power of 2^10 or 1.
+    The noise term alone would leave that pivot of the scaled R'_0 above the range. The last term
+    sets s_0, R'_0 lies inside the range when scaled, NUMERIC is clear, and both users are held
+    to float64."""
+    harness = await setup(dut, 17)
+    for pivot, sigma2 in ((0, 2.0 ** 10), (1, 1.0)):
+        job, hv = pivot_job(pivot, sigma2, 2.0 ** 75)
+        shift, term = row_scale(job, hv, 0)
+        diagonal = np.diag(interference(job, hv, 0)).real
+        noise_shift = exponent(sigma2) // 2
+        assert diagonal[pivot] * 2.0 ** (-2 * noise_shift) > WIDE_MAX, "case misbuilt"
+        assert term == "last" and np.max(diagonal) * 2.0 ** (-2 * shift) < WIDE_MAX, (shift, term)
+        got, _, worst = await one_job(dut, harness, job, hv)
+        assert got["numeric"] == 0, f"pivot {pivot} of R'_0 flagged"
+        dut._log.info(f"pivot {pivot}: s_0 {shift}, worst {worst:.2e}")
+
+
 @cocotb.test()
 async def test_numeric_saturated_pivot(dut):
     """A pivot of the scaled R'_0 that saturates sets NUMERIC, the first pivot and a later one.
-    The other user is held to float64."""
-    harness = await setup(dut, 17)
-    for pivot, sigma2 in ((0, 2.0 ** 10), (1, 1.0)):
-        job = Job([2, 1], [1, 1], [1.0, 1.0], [sigma2, 1.0])
-        hv = np.zeros((3, 2), dtype=complex)
-        hv[0] = [0.75 + 0.25j, 0.5]
-        hv[1] = [0.5 - 0.25j, 0.5j]
-        hv[pivot, 1] = 2.0 ** 75 * (1 - 1j)
-        hv[2] = [1.0 - 0.5j, 0.5j]
-        shift = (math.frexp(sigma2)[1] - 1) // 2
-        scaled = np.diag(interference(job, hv, 0)).real * 2.0 ** (-2 * shift)
+    With sigma_0^2 = 2^-100 the last term caps s_0 at 13, and a part at 2^80 puts R'_0 near 2^161
+    and its scaled diagonal near 2^135. The other user is held to float64."""
+    harness = await setup(dut, 20)
+    for pivot in (0, 1):
+        job, hv = pivot_job(pivot, 2.0 ** -100, 2.0 ** 80)
+        shift, term = row_scale(job, hv, 0)
+        diagonal = np.diag(interference(job, hv, 0)).real
+        scaled = diagonal * 2.0 ** (-2 * shift)
+        assert term == "last" and diagonal[pivot] > WIDE_MAX, (shift, term, diagonal)
         assert scaled[pivot] > WIDE_MAX and scaled[0 if pivot else 1] < WIDE_MAX, scaled
         job.drive(dut)
         ref, _ = user_reference(job, hv)
@@ -926,6 +1032,205 @@ async def test_numeric_saturated_pivot(dut):
         assert got["numeric"] == 1, f"saturated pivot {pivot} of R'_0 not flagged"
         assert rate_ok(got["rates"][1], ref[1]["rate"]), (got["rates"][1], ref[1]["rate"])
         await check_factors(dut, job, ref, skip_users=(0,))
+
+
+def below_interference(job, hv, ratio):
+    """Sets each sigma_k^2 to the interference that user k's row receives divided by ratio,
+    and returns the ratios as held."""
+    ratios = []
+    for k in range(job.k):
+        power = received(job, hv, k)[0, 0].real
+        job.sigma2[k] = wf(w(power / ratio))
+        assert job.sigma2[k] >= WIDE_MIN, f"user {k}: sigma^2 {power / ratio:.3g} flushes"
+        ratios.append(power / job.sigma2[k])
+    return ratios
+
+
+@cocotb.test()
+async def test_interference_2_129_above_noise(dut):
+    """Single-row users whose noise power lies 2^129 below the interference that each receives.
+    First the matched-filter start of H rows 16 (1, 0, 0, 0) and 16 (1, 1, 0, 0) at P = 1 with
+    sigma^2 = 0x022aaaab, where r_0 = 1 and r_1 = log2 5, then drawn jobs of two and three users
+    with the rows at 2^20 to 2^60 and 10 dB between the users' gains. The rates, T and D are held
+    to float64 and NUMERIC must be clear."""
+    harness = await setup(dut, 21)
+    rng = np.random.default_rng(41)
+    root = ust_fp.fp24_to_float(ust_fp.float_to_fp24(3.0 ** -0.5))
+    sigma2 = wf(0x022A_AAAB)
+    job = Job([1, 1], [1, 1], [1.0, 1.0], [sigma2, sigma2])
+    hv = np.array([[16 * root, 16 * root], [16 * root, 32 * root]], dtype=complex)
+    jobs = [(job, hv, [received(job, hv, k)[0, 0].real / sigma2 for k in range(2)])]
+    for index in range(6):
+        users = 2 + index % 2
+        job = Job([1] * users, [1] * users, [rng.uniform(0.5, 2.0) for _ in range(users)],
+                  [1.0] * users)
+        hv, _ = random_hv(rng, job, spread_db=10.0)
+        hv = round_hv(hv * 2.0 ** int(rng.integers(20, 61)))
+        jobs.append((job, hv, below_interference(job, hv, 2.0 ** 129)))
+    for index, (job, hv, ratios) in enumerate(jobs):
+        assert all(abs(math.log2(r) - 129) < 2.0 ** -10 for r in ratios), ratios
+        ref, wsr = user_reference(job, hv)
+        if index == 0:
+            assert abs(wsr - math.log2(10)) < 1e-9, f"WSR {wsr} in float64"
+        got, _, worst = await one_job(dut, harness, job, hv)
+        assert got["numeric"] == 0, f"job {index}: NUMERIC set"
+        shifts = [row_scale(job, hv, k) for k in range(job.k)]
+        dut._log.info(f"job {index}: K {job.k}, WSR {wf(got['wsr']):.5g} against {wsr:.5g}, "
+                      f"s_k {shifts}, worst {worst:.2e}")
+
+
+@cocotb.test()
+async def test_zero_interference_row_beside_2_129(dut):
+    """User 0 of two rows and one stream, whose first row receives 2^129 times its noise power
+    and whose second row receives exactly zero, so that the second pivot of R'_0 is sigma_0^2
+    itself. Its own layer lies on the first row at about the interference and on the second at
+    2^20 times the noise. The interfering part lies at 2^4, 2^40 and 2^90. NUMERIC must be clear
+    and the rates, T and D of both users are held to float64."""
+    harness = await setup(dut, 22)
+    rng = np.random.default_rng(42)
+    for level in (2.0 ** 4, 2.0 ** 40, 2.0 ** 90):
+        job = Job([2, 1], [1, 1], [rng.uniform(0.5, 2.0) for _ in range(2)], [1.0, 0.03])
+        phases = np.exp(2j * math.pi * rng.random(5))
+        hv = np.zeros((3, 2), dtype=complex)
+        hv[0] = [0.7 * level * phases[0], level * phases[1]]
+        hv[2] = [phases[2], 0.5 * phases[3]]
+        hv = round_hv(hv)
+        job.sigma2[0] = wf(w(abs(hv[0, 1]) ** 2 * 2.0 ** -129))
+        hv[1, 0] = math.sqrt(2.0 ** 20 * job.sigma2[0]) * phases[4]
+        hv = round_hv(hv)
+        r_mat = interference(job, hv, 0)
+        low = np.linalg.cholesky(r_mat)
+        assert abs(math.log2(r_mat[0, 0].real / job.sigma2[0]) - 129) < 2.0 ** -20, r_mat
+        assert r_mat[1, 0] == 0 and r_mat[1, 1] == job.sigma2[0], r_mat
+        assert low[1, 0] == 0, low
+        got, _, worst = await one_job(dut, harness, job, hv)
+        assert got["numeric"] == 0, f"level {level:.3g}: NUMERIC set"
+        dut._log.info(f"level {level:.3g}: sigma_0^2 {job.sigma2[0]:.3g}, "
+                      f"s_0 {row_scale(job, hv, 0)}, worst {worst:.2e}")
+
+
+@cocotb.test()
+async def test_last_term_sets_shift(dut):
+    """sigma^2 = 2^-100 for four users of two rows, with the rows at 2^20 and 2^-20: both rows
+    of user 0 high, user 1 high then low, user 2 low then high and both rows of user 3 low. For
+    users 0 to 2 the largest part's square lies above 2^118 sigma^2, so the last term sets s_k
+    to 13 and the scaled noise power to 2^-126. User 3 takes s_k from its rows. NUMERIC must be
+    clear and every user is held to float64."""
+    harness = await setup(dut, 23)
+    rng = np.random.default_rng(43)
+    levels = ((20, 20), (20, -20), (-20, 20), (-20, -20))
+    job = Job([2] * 4, [1] * 4, [rng.uniform(0.5, 2.0) for _ in range(4)], [2.0 ** -100] * 4)
+    hv, _ = random_hv(rng, job)
+    for k, pair in enumerate(levels):
+        for q, level in enumerate(pair):
+            hv[job.row0[k] + q] *= 2.0 ** level
+    hv = round_hv(hv)
+    shifts = [row_scale(job, hv, k) for k in range(job.k)]
+    for k in range(3):
+        assert largest_square(job, hv, k) > 2.0 ** 118 * job.sigma2[k], k
+        assert shifts[k] == (13, "last"), shifts
+    assert shifts[3][1] == "rows", shifts
+    got, _, worst = await one_job(dut, harness, job, hv)
+    assert got["numeric"] == 0, "NUMERIC set"
+    dut._log.info(f"s_k {shifts}, worst {worst:.2e}")
+
+
+# wide parts for the lanes at or above L: saturation of each sign, saturation with a nonzero
+# fraction, the largest and smallest finite values, 2^100, 2^-100 and flushed zeros
+SPARE_PARTS = (0x7F80_0000, 0xFF80_0000, 0x7FC0_0001, 0x7F7F_FFFF, 0xFF7F_FFFF, 0x0080_0000,
+               0x7180_0000, 0x8D80_0000, 0x0000_0001, 0x8040_0000)
+
+
+@cocotb.test()
+async def test_spare_lanes_ignored(dut):
+    """The lanes at or above L hold saturated, very large and very small parts, and the results
+    must be those of the same job with zeros there, bit for bit, and held to float64. User 1
+    (sigma^2 = 1, a row at 2^-100) and user 2 (sigma^2 = 2^40, rows at 2^-60) have parts that
+    flush if s_k is raised to the last term, which a saturated spare part would do."""
+    harness = await setup(dut, 24)
+    rng = np.random.default_rng(44)
+    job = make_job(rng, [2, 1, 3], [1, 1, 2])
+    job.sigma2[1] = 1.0
+    job.sigma2[2] = 2.0 ** 40
+    hv, _ = random_hv(rng, job)
+    hv = user_rows(job, hv, 1, 2.0 ** -100)
+    hv = user_rows(job, hv, 2, 2.0 ** -60)
+    assert build()["lanes"] > job.l
+    for k in (1, 2):
+        last = (exponent(job.sigma2[k]) + 126) // 2
+        assert max(abs(p) for p in user_parts(job, hv, k)) * 2.0 ** -last < WIDE_MIN, k
+    patterns = [high << 32 | low for high in SPARE_PARTS for low in SPARE_PARTS[::-1]]
+    results = []
+    for spare in ([0], patterns):
+        harness.spare_lanes = spare
+        got, _, worst = await one_job(dut, harness, job, hv)
+        harness.spare_lanes = None
+        t_got, d_got = await read_factors(dut, job)
+        results.append((got["rates"], got["wsr"], got["numeric"], t_got, d_got))
+        assert got["numeric"] == 0
+        dut._log.info(f"spare lanes {'zero' if spare == [0] else 'patterned'}: worst {worst:.2e}")
+    for name, zero, patterned in zip(("rates", "WSR", "NUMERIC", "T", "D"), *results):
+        assert zero == patterned, f"{name} moved with the spare lanes"
+
+
+@cocotb.test()
+async def test_flushed_parts_beside_small_part(dut):
+    """Users whose rows hold one small nonzero part in an own layer, every other part a zero
+    with a random sign and fraction. h_k must come from that part. With sigma^2 = 2^-100 and the
+    part near 2^-40 the row term sets s_k. With sigma^2 = 1 and the part near 2^-100 the noise
+    term sets it, and the part would flush if the zeros raised s_k to the last term. NUMERIC
+    must be clear and every user is held to float64."""
+    harness = await setup(dut, 25)
+    rng = np.random.default_rng(45)
+    for sigma2, level, term in ((2.0 ** -100, 2.0 ** -40, "rows"), (1.0, 2.0 ** -100, "noise")):
+        job = make_job(rng, [2, 1, 3], [1, 1, 2])
+        hv, _ = random_hv(rng, job)
+        targets = {0: (1, 0), 2: (2, 3)}
+        for k, (q, layer) in targets.items():
+            job.sigma2[k] = sigma2
+            hv[job.row0[k]:job.row0[k] + job.nrx[k]] = 0
+            hv[job.row0[k] + q, layer] = level * np.exp(2j * math.pi * rng.random())
+        hv = round_hv(hv)
+        for k, (q, layer) in targets.items():
+            part = hv[job.row0[k] + q, layer]
+            assert user_parts(job, hv, k) == [part.real, part.imag], k
+            shift, found = row_scale(job, hv, k)
+            assert found == term, (k, shift, found)
+            if term == "rows":
+                assert shift == max(exponent(part.real), exponent(part.imag)) + 4, (k, shift)
+            else:
+                last = (exponent(sigma2) + 126) // 2
+                assert abs(part) * 2.0 ** -last < WIDE_MIN, (k, part)
+        harness.flush_rows = {job.row0[k] + q for k in targets for q in range(job.nrx[k])}
+        got, _, worst = await one_job(dut, harness, job, hv)
+        harness.flush_rows = set()
+        assert got["numeric"] == 0
+        dut._log.info(f"sigma^2 {sigma2:.3g}, part {level:.3g}: s_k by the {term} term, "
+                      f"worst {worst:.2e}")
+
+
+@cocotb.test()
+async def test_high_noise_held(dut):
+    """Noise powers near 1e38 for every user of a mixed job, with the rows near 2^56, where the
+    noise term sets s_k, and near 2^64, where the row term sets it and R'_k lies above the largest
+    wide value. NUMERIC must be clear and every user is held to float64."""
+    harness = await setup(dut, 26)
+    cfg = build()
+    rng = np.random.default_rng(46)
+    for level, term in ((2.0 ** 56, "noise"), (2.0 ** 64, "rows")):
+        nrx, nstr = mixed_users(rng, min(6, cfg["k_max"]), cfg["l_max"])
+        job = make_job(rng, nrx, nstr)
+        job.sigma2 = [wf(w(1.0e38 * rng.uniform(0.5, 2.0))) for _ in range(job.k)]
+        hv, _ = random_hv(rng, job)
+        hv = round_hv(hv * level)
+        shifts = [row_scale(job, hv, k) for k in range(job.k)]
+        peak = max(np.max(np.diag(interference(job, hv, k)).real) for k in range(job.k))
+        assert all(found == term for _, found in shifts), shifts
+        assert term == "noise" or peak > WIDE_MAX, f"R'_k peaks at {peak:.3g}"
+        got, _, worst = await one_job(dut, harness, job, hv)
+        assert got["numeric"] == 0
+        dut._log.info(f"rows at {level:.3g}: N {nrx} d {nstr}, R'_k up to {peak:.3g}, "
+                      f"s_k {shifts}, worst {worst:.2e}")
 
 
 # Plan figures for the large build at N_k = 4, d_k = 1 and L = 16: one user every 64 cycles
