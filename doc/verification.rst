@@ -796,10 +796,13 @@ Algorithm
        The other user is held to float64.
      - ``test_user.test_numeric_saturated_pivot``
      - not measured
-   * - a part at 2^75 on the first or the second row of R'_k against a noise power of 2^10 or 1,
-       where the noise term alone would saturate that pivot of the scaled R'_k. The last term sets
-       s_k, ``NUMERIC`` is clear and both users are held to float64.
-     - ``test_user.test_pivot_in_range_by_row_scale``
+   * - a part at 2^75 on the first or the second row of R'_k against a noise power of 2^10 or
+       2^-10, where the noise term alone would saturate that pivot of the scaled R'_k. The last
+       term sets s_k, ``NUMERIC`` is clear and both users are held to float64. With a noise power
+       of 1 and the part on the second row, the scaled square of the first row's interfering part
+       (0.25) flushes and r_k misses float64 by 25%, which ``test_weak_row_beside_last_term``
+       keeps as an expected failure.
+     - ``test_user.test_pivot_in_range_by_row_scale``, ``test_user.test_weak_row_beside_last_term``
      - not measured
    * - the lone single-stream user at an SNR and an INR of 2^64 (K = 2, N = (1, 4), d = (1, 1),
        sigma^2 = 2, the own layer on rows 0 to 2 and the other layer on row 3), whose

@@ -996,12 +996,12 @@ def pivot_job(pivot, sigma2, level):
 
 @cocotb.test()
 async def test_pivot_in_range_by_row_scale(dut):
-    """A part at 2^75 on the first or the second row of R'_0, against a noise power of 2^10 or 1.
-    The noise term alone would leave that pivot of the scaled R'_0 above the range. The last term
-    sets s_0, R'_0 lies inside the range when scaled, NUMERIC is clear, and both users are held
-    to float64."""
+    """A part at 2^75 on the first or the second row of R'_0, against a noise power of 2^10 or
+    2^-10. The noise term alone would leave that pivot of the scaled R'_0 above the range. The
+    last term sets s_0, R'_0 lies inside the range when scaled, NUMERIC is clear, and both users
+    are held to float64."""
     harness = await setup(dut, 17)
-    for pivot, sigma2 in ((0, 2.0 ** 10), (1, 1.0)):
+    for pivot, sigma2 in ((0, 2.0 ** 10), (1, 2.0 ** -10)):
         job, hv = pivot_job(pivot, sigma2, 2.0 ** 75)
         shift, term = row_scale(job, hv, 0)
         diagonal = np.diag(interference(job, hv, 0)).real
@@ -1011,6 +1011,24 @@ async def test_pivot_in_range_by_row_scale(dut):
         got, _, worst = await one_job(dut, harness, job, hv)
         assert got["numeric"] == 0, f"pivot {pivot} of R'_0 flagged"
         dut._log.info(f"pivot {pivot}: s_0 {shift}, worst {worst:.2e}")
+
+
+@cocotb.test(expect_fail=True)
+async def test_weak_row_beside_last_term(dut):
+    """Known issue: the job of test_pivot_in_range_by_row_scale with the part at 2^75 on the
+    second row and sigma_0^2 = 1. The last term sets s_0 = 63, so the square of the first row's
+    interfering part (0.5, 0.25 unscaled) is 2^-128 when scaled and flushes, although it is a
+    fifth of R'_0[0, 0] = 1.25. W_0 is then 1.833 against 1.625 and r_0 0.874 against 0.700,
+    with NUMERIC clear. The block follows the specified rule and arithmetic here, and a
+    float64 run with that square removed gives the block's rate."""
+    harness = await setup(dut, 27)
+    job, hv = pivot_job(1, 1.0, 2.0 ** 75)
+    shift, term = row_scale(job, hv, 0)
+    weak = abs(hv[0, 1]) ** 2
+    assert term == "last" and weak * 2.0 ** (-2 * shift) < WIDE_MIN, (shift, term)
+    assert weak > interference(job, hv, 0)[0, 0].real / 8, "the flushed square is negligible"
+    got, _, _ = await one_job(dut, harness, job, hv)
+    assert got["numeric"] == 0, "NUMERIC set"
 
 
 @cocotb.test()
