@@ -632,21 +632,20 @@ value, scaled or not, leaves the wide range.
   and h_k the largest unbiased exponent among the nonzero real and imaginary parts of user k's
   N_k rows of HV, as held in the wide format, over all L layers of the job,
 
-  s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 126) / 2)),
+  s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)),
 
   where the term h_k + 4 is left out when every part is zero. Z_k, W_k, C_k, D_k and the rate are
   unchanged, and the factored matrix is R'_k 2^-2s_k. The scaled noise power lies in
-  [2^-126, 4), so it never flushes, and a part of HV flushes when scaled only if its square is
-  below 2^-126 sigma_k^2. Unless the last term sets s_k, every scaled part of HV is below 2^-3 in
-  magnitude and every diagonal entry of the scaled R'_k is below 5. The last term sets s_k only
-  when the square of the largest part exceeds 2^118 sigma_k^2. s_k is then at least zero, so the
-  scaled rows, R'_k and its factor are no larger than the unscaled ones. Every value of step 2
-  stays in range while W_k is below 2^125, W_k times the largest diagonal entry of R'_k is below
-  2^250 sigma_k^2, and no pivot is replaced. Beyond that, values saturate by the rules above. A
-  pivot of the scaled R'_k that saturates sets NUMERIC (Status word), and its reciprocal square
-  root is +0, as for any saturated value. That happens only where R'_k itself lies above the
-  wide range. A single-stream user beyond the range above can also saturate a product that the
-  unit forms for T_k alone, which then sets NUMERIC too and leaves T_k zero.
+  [2^-100, 4), so a product of scaled parts that flushes is below 2^-26 times the scaled noise
+  power. Unless the last term sets s_k, every scaled part of HV is below 2^-3 in magnitude and
+  every diagonal entry of the scaled R'_k is below 5. The last term sets s_k only when the square
+  of the largest part exceeds 2^90 sigma_k^2. No value of step 2 saturates while W_k is below
+  2^125, W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2, and no pivot is
+  replaced. Beyond that, values saturate by the rules above. A pivot of the scaled R'_k that
+  saturates sets NUMERIC (Status word), and its reciprocal square root is +0, as for any
+  saturated value. That happens only where the largest diagonal entry of R'_k exceeds
+  2^226 sigma_k^2. A single-stream user beyond the range above can also saturate a product that
+  the unit forms for T_k alone, which then sets NUMERIC too and leaves T_k zero.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
   P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
   P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
