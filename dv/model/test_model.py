@@ -544,47 +544,115 @@ def test_zero_rates_open_no_stop():
     assert res.outcomes() == {(2, "converged", 2)} and not res.open_decisions
 
 
-@pytest.mark.parametrize("sigma2, shift", [(1.0, 0), (3.99, 0), (4.0, 1), (0.5, -1), (2.0**-120, -60),
-                                           (1.344e38, 63), (2.0**-126, -63)])
-def test_noise_shift(sigma2, shift):
-    assert um.noise_shift(sigma2) == shift
-    assert 1.0 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
+# rows of HV as (part, ...) per row, sigma^2 and the s_k of the rule
+SHIFT_CASES = {
+    "zero rows, sigma^2 1": ([[0j, 0j]], 1.0, 0),
+    "zero rows, sigma^2 3.99": ([[0j]], 3.99, 0),
+    "zero rows, sigma^2 4": ([[0j]], 4.0, 1),
+    "zero rows, sigma^2 0.5": ([[0j]], 0.5, -1),
+    "zero rows, sigma^2 2^-120": ([[0j], [0j]], 2.0**-120, -60),
+    "zero rows, top of the range": ([[0j]], 1.344e38, 63),
+    "zero rows, bottom of the range": ([[0j]], 2.0**-126, -63),
+    "parts that flush": ([[2.0**-127, 2.0**-130 * 1j]], 2.0**-126, -63),
+    "noise term": ([[2.0**-6, 0.03j]], 1.0, 0),
+    "noise term at 2^40": ([[2.0**10, -2.0**10 * 1j]], 2.0**40, 20),
+    "row term": ([[0.3 + 0.2j]], 1.0, 2),
+    "row term at 2^-120": ([[2.0**-62, 0j]], 2.0**-120, -58),
+    "row term, largest part imaginary in row 2": ([[0.1, 0.1j], [0.2, -0.75j]], 1.0, 3),
+    "last term": ([[2.0**70]], 1.0, 63),
+    "last term, odd exponent": ([[9.2376, 9.2376j]], bf.wide_value(0x022AAAAB), 1),
+    "last term at the bottom of the range": ([[0.25]], 2.0**-126, 0),
+    "saturated part": ([[np.inf]], 1.0, 63),
+    "part that saturates when held": ([[0.5, -(2.0**130) * 1j]], 1.0, 63),
+    "saturated part, top of the range": ([[-np.inf * 1j]], 1.5 * 2.0**127, 126),
+    "saturated part, bottom of the range": ([[np.inf]], 2.0**-126, 0),
+    "noise and row terms equal": ([[2.0**-4]], 1.0, 0),
+    "row term one above the noise term": ([[2.0**-3]], 1.0, 1),
+    "row and last terms equal": ([[2.0**59 * 1.99]], 1.0, 63),
+    "row term one above the last term": ([[2.0**60]], 1.0, 63),
+    "row term one below the last term": ([[2.0**58 * 1.5]], 1.0, 62),
+    "part that rounds up to 2": ([[2.0 - 2.0**-30]], 1.0, 5),
+    "largest part below 2 when held": ([[2.0 - 2.0**-23]], 1.0, 4),
+}
 
 
-# user 0 of two receives user 1's two layers near 2^16 against a noise power of 2^-120
-def strong_interference_job(noise):
+@pytest.mark.parametrize("case", SHIFT_CASES)
+def test_user_shift(case):
+    rows, sigma2, shift = SHIFT_CASES[case]
+    assert um.user_shift(np.array(rows, dtype=np.complex128), sigma2) == shift
+    assert 2.0**-126 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
+
+
+# the properties that the rule promises, on rows from flushed to saturated when held
+def test_user_shift_properties():
+    rng = np.random.default_rng(41)
+    last_set = 0
+    for _ in range(4000):
+        noise = int(rng.integers(-126, 128))
+        sigma2 = float(bf.wide(rng.uniform(1.0, 2.0) * 2.0**noise))
+        rows = uj.cgauss(rng, (int(rng.integers(1, 5)), int(rng.integers(1, 17))))
+        rows *= 2.0 ** rng.integers(-150, 150, rows.shape)
+        rows[rng.random(rows.shape) < 0.2] = 0.0
+        shift = um.user_shift(rows, sigma2)
+
+        real, imag = bf.wide(rows.real), bf.wide(rows.imag)
+        parts = np.abs(np.concatenate([real.ravel(), imag.ravel()]))
+        parts = parts[parts > 0.0]
+        assert 2.0**-126 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
+        kept = parts[parts**2 >= 2.0**-126 * sigma2]
+        assert np.all(kept * 2.0**-shift >= bf.MIN_NORMAL)
+        if shift < (noise + 126) // 2 or not parts.size or np.max(parts) ** 2 <= 2.0**118 * sigma2:
+            assert np.all(parts * 2.0**-shift < 2.0**-3)
+            diagonal = np.sum(real**2 + imag**2, axis=1) * 2.0 ** (-2 * shift) + sigma2 * 2.0 ** (-2 * shift)
+            assert np.all(diagonal < 5.0)
+        else:
+            assert shift >= 0
+            last_set += 1
+    assert last_set > 100
+
+
+# user 0 of two receives user 1's two layers near 2^(expo + 8) against its noise power
+def strong_interference_job(noise, expo=0):
     rng = np.random.default_rng(3)
     parts = rng.uniform(0.5, 1.0, (2, 4, 6)) * rng.choice([-1.0, 1.0], (2, 4, 6))
-    h = bf.image_matrix(bf.matrix_image((parts[0] + 1j * parts[1]) * 2.0**8), 4, 6)
+    h = bf.image_matrix(bf.matrix_image((parts[0] + 1j * parts[1]) * 2.0 ** (expo + 8)), 4, 6)
     sigma2 = [noise, float(bf.wide(np.mean(np.abs(h) ** 2) / 100.0))]
     return uj.Job(m=6, users=[(2, 1), (2, 2)], alpha=[1.0, 1.5], sigma2=sigma2, power=1.0, h=h, iters=2,
                   rounds=3)
 
 
-# The unscaled R'_0 stays in the wide range, but R'_0 2^120 does not. Its pivots saturate, their
-# reciprocal square roots are zero, so Z_0 = 0, the rate is exactly zero and layer 0 is absent
-# (in iteration 2 because its column of V_2 is zero).
+# With the noise at 2^-120 the last term sets s_0 = 3, and at 2^-100 the row term sets s_0 = 12.
+# The scaled R'_0 stays in range either way, and a noise power this far below the interference
+# leaves every rate as it is.
+def test_strong_interference_held_in_range():
+    runs = [model_of(strong_interference_job(noise)) for noise in (2.0**-120, 2.0**-100)]
+    assert [res.iterations[0].factors.shifts[0] for res in runs] == [3, 12]
+    for res in runs:
+        assert res.status == 0 and res.n == 2
+        for it in res.iterations:
+            fac = it.factors
+            assert not it.numeric and fac.rates[0] > 1.0
+            assert np.max(np.abs(fac.low[0])) ** 2 * 2.0 ** (-2 * fac.shifts[0]) < 2.0**-100 * bf.WIDE_MAX
+    assert runs[0].wsr_all == runs[1].wsr_all and np.array_equal(runs[0].v, runs[1].v)
+
+
+# With the rows raised by 2^58 R'_0 itself lies above the wide range. At the smallest noise power
+# s_0 = 0, so the pivots of the scaled R'_0 saturate, their reciprocal square roots are zero, so
+# Z_0 = 0, the rate is exactly zero and layer 0 is absent (in iteration 2 because its column of
+# V_2 is zero).
 def test_saturated_scaled_pivot_sets_numeric():
-    job = strong_interference_job(2.0**-120)
+    job = strong_interference_job(2.0**-126, 58)
     res = model_of(job)
     assert res.status == um.BIT_NUMERIC and res.n == 2
     for it in res.iterations:
         fac = it.factors
         assert it.numeric and fac.rates[0] == 0.0 and fac.rates[1] > 1.0
+        assert fac.shifts[0] == 0 and fac.shifts[1] > 63
         assert not np.any(fac.z[0]) and not np.any(fac.g[0]) and fac.b[0, 0] == 0.0
         assert np.any(np.isinf(np.diag(fac.low[0])))
     interference = job.h[:2] @ res.v_history[0][:, 1:]
-    assert 2.0**10 < np.max(np.abs(interference)) ** 2 < 2.0**127
+    assert np.max(np.abs(interference)) ** 2 > bf.WIDE_MAX
     assert not np.any(res.v[:, 0])
-
-
-# with the noise at 2^-100 the scaled R'_0 peaks near 2^116 and nothing saturates
-def test_scaled_pivot_inside_range():
-    res = model_of(strong_interference_job(2.0**-100))
-    assert res.status == 0
-    assert all(not it.numeric and it.factors.rates[0] > 1.0 for it in res.iterations)
-    ceiling = bf.WIDE_MAX * 2.0**-100
-    assert all(np.max(np.abs(it.factors.low[0])) ** 2 < ceiling for it in res.iterations)
 
 
 def test_single_iteration_reports_start_rate():

@@ -234,9 +234,26 @@ def power(v):
     return float(np.sum(np.abs(v) ** 2))
 
 
-# s_k, with user k's noise power held as sigma_k^2 2^-2s_k in [1, 4)
-def noise_shift(sigma2):
-    return (int(np.frexp(sigma2)[1]) - 1) // 2
+def unbiased_exponent(x):
+    return int(np.frexp(x)[1]) - 1
+
+
+# s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 126) / 2)), with h_k taken from user k's
+# rows of HV rounded to the wide format, a saturated part at exponent 128. The block takes h_k
+# from the HV that it summed in wide arithmetic, so a part within an ulp of a power of two may
+# give an h_k one apart. Both shifts give the same results bit for bit and differ only in the
+# range of the values held.
+def user_shift(hv_rows, sigma2):
+    noise = unbiased_exponent(sigma2)
+    rows = np.asarray(hv_rows, dtype=np.complex128)
+    parts = np.abs(bf.wide(np.concatenate([rows.real.ravel(), rows.imag.ravel()])))
+    parts = parts[parts > 0.0]
+    shift = noise // 2
+    if parts.size:
+        largest = float(np.max(parts))
+        rows = 128 if np.isinf(largest) else unbiased_exponent(largest)
+        shift = max(shift, rows + 4)
+    return min(shift, (noise + 126) // 2)
 
 
 # Lower Cholesky factor of R'_k, a non-positive pivot replaced by sigma_k^2. A pivot, or the
@@ -286,6 +303,7 @@ class Factors:
     z: list
     c: list
     w: list
+    shifts: list
 
 
 # steps 1 to 5 of an iteration on V_i: the rates, G, B = G G^H and D; stored rounds G to fp24
@@ -298,14 +316,15 @@ def user_factors(h, v, users, alpha, sigma2, stored=False):
     d_mat = np.zeros((n_layers, n_layers), dtype=np.complex128)
     rates = np.zeros(len(users))
     numeric = False
-    t_list, low_list, z_list, c_list, w_list = [], [], [], [], []
+    t_list, low_list, z_list, c_list, w_list, shifts = [], [], [], [], [], []
     for k, (rk, lk) in enumerate(zip(rows, layers)):
         hkv = hv[rk, :]
         interference = hkv.copy()
         interference[:, lk] = 0.0
         r_prime = interference @ interference.conj().T + sigma2[k] * np.eye(hkv.shape[0])
         # the block factors R'_k 2^-2s_k, so its pivots saturate above WIDE_MAX 2^2s_k
-        ceiling = bf.WIDE_MAX * 2.0 ** (2 * noise_shift(sigma2[k]))
+        shift = user_shift(hkv, sigma2[k])
+        ceiling = bf.WIDE_MAX * 2.0 ** (2 * shift)
         low, replaced, saturated = chol_floor(r_prime, sigma2[k], ceiling)
         numeric |= replaced or saturated
         z = solve_triangular(low, hkv[:, lk], lower=True, check_finite=False)
@@ -320,13 +339,14 @@ def user_factors(h, v, users, alpha, sigma2, stored=False):
         z_list.append(z)
         c_list.append(c)
         w_list.append(w)
+        shifts.append(shift)
     if stored:
         g = bf.fp24(g)
     b_mat = g @ g.conj().T
     if stored:
         b_mat = bf.wide(b_mat)
     wsr = float(np.dot(alpha, rates))
-    return Factors(wsr, rates, numeric, g, b_mat, d_mat, t_list, low_list, z_list, c_list, w_list)
+    return Factors(wsr, rates, numeric, g, b_mat, d_mat, t_list, low_list, z_list, c_list, w_list, shifts)
 
 
 # A decision whose operand lies within a nonzero rounding margin of the threshold is open. Keys are
