@@ -101,9 +101,10 @@ def r_prime_pivots(hv_rows, own, sigma2):
 
 # User 0 has two rows that are nearly parallel on antennas 0 to 3 and zero elsewhere, and each of
 # four single-row users has its layer on one of antennas 0 to 3 at 2^-2. With sigma_0^2 = 2^-34
-# the user unit holds user 0's HV rows as the integers below and its noise as one, so R'_0 is near
-# rank one with a diagonal above 2^31, and its second pivot is decided by the rounding of its
-# elements, far above the noise. The integers come from search_numeric_rows.py and make that
+# the user unit holds user 0's HV rows as the integers below times 2^-18 and its noise as 2^-36,
+# which is the wide arithmetic of the integers under unit noise scaled by a power of two. R'_0 is
+# near rank one with a diagonal above 2^31 times the noise, and its second pivot is decided by the
+# rounding of its elements, far above the noise. The integers come from search_numeric_rows.py and make that
 # pivot negative in every order of the terms, wherever the noise is added, and with every
 # reciprocal square root within 2 ulp. User 0's own layer is on antenna 4, so Z_0 = 0 and the
 # results do not depend on how its factor was mended. P = 2^8 puts p(0) well below P, so the
@@ -133,7 +134,7 @@ def numeric_job(tag, base):
 # The job of numeric_job before the user unit scaled its rows. User 0 has two rows and sees only
 # the interference of user 1's layer, which lands on its first row as (1 + j) 0.99 2^-63. Each
 # squared part of that flushed to zero in the unscaled R'_0, which made its second pivot negative.
-# Held times 2^63, with the noise as one, nothing flushes and the second pivot is near a third
+# Held times 2^12, with the noise as 2^-102, nothing flushes and the second pivot is near a third
 # of R'[1, 1].
 def flushed_square_job(tag, base):
     m = 4
@@ -282,10 +283,10 @@ async def test_numeric_pivot(dut):
     # the block's pivots of user 0 in iteration 1, from the rows and noise it holds
     hv = job.h @ job.v_warm
     assert np.all(hv[0:2, 0] == 0.0), "user 0's own layer reaches its rows"
-    shift = um.noise_shift(job.sigma2[0])
+    shift = um.user_shift(hv[0:2, :], job.sigma2[0])
     rows = hv[0:2, :] * 2.0**-shift
     noise = job.sigma2[0] * 2.0 ** (-2 * shift)
-    assert np.array_equal(rows[:, 1:], np.array(NUMERIC_ROWS)) and noise == 1.0, "rows not held as designed"
+    assert np.array_equal(rows[:, 1:] / np.sqrt(noise), np.array(NUMERIC_ROWS)), "rows not held as designed"
     pivots = r_prime_pivots(rows, [0], noise)
     diagonal = float(np.sum(np.abs(rows[1]) ** 2))
     bench.log.info("largest pivots of the scaled R'_0 in wide arithmetic: %s, R'[1, 1] = %.6g, noise %g",
@@ -305,7 +306,7 @@ async def test_numeric_pivot(dut):
     bench.ram.written.clear()
     expected = bench.load(job)
     hv = job.h @ job.v_warm
-    shift = um.noise_shift(job.sigma2[0])
+    shift = um.user_shift(hv[0:2, :], job.sigma2[0])
     pivots = r_prime_pivots(hv[0:2, :] * 2.0**-shift, [0], job.sigma2[0] * 2.0 ** (-2 * shift))
     bench.log.info("largest pivots of the scaled R'_0 of the second job: %s", pivots)
     assert not expected.status & um.BIT_NUMERIC, f"model status {expected.status:#x}"

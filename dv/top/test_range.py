@@ -52,13 +52,13 @@ def held_values(job, expected):
             found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
 
     rows, _ = um.user_slices(job.users)
-    shifts = [um.noise_shift(s) for s in job.sigma2]
     solver = 2.0 ** um.budget_shift(job.power)
     for v, it in zip(expected.v_history, expected.iterations):
         fac = it.factors
         hv = job.h @ v
         note("HV", hv)
-        for rk, shift, low in zip(rows, shifts, fac.low):
+        for rk, sigma2, low in zip(rows, job.sigma2, fac.low):
+            shift = um.user_shift(hv[rk, :], sigma2)
             note("HV 2^-s", hv[rk, :] * 2.0**-shift)
             note("R' 2^-2s", (low @ low.conj().T) * 2.0 ** (-2 * shift))
         note("G", fac.g)

@@ -1,12 +1,15 @@
+import struct
+
 import numpy as np
+import pytest
 import cocotb
 
 import bf
 import ust_job as uj
 import ust_model as um
 from ust_bench import Bench
-from test_range import (HELD_CEILING, STRICT_ALL, USERS, high_channel_job, parts_of, report, run_checked,
-                        start_power, tag_of, wide)
+from test_range import (HELD_CEILING, STRICT_ALL, USERS, high_channel_job, largest_part, parts_of, report,
+                        run_checked, start_power, tag_of, wide)
 
 
 def part_channel(rng, exponents, m):
@@ -53,12 +56,12 @@ def held_values(job, expected, scaled_r=True):
             found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
 
     rows, _ = um.user_slices(job.users)
-    shifts = [um.noise_shift(s) for s in job.sigma2]
     solver = 2.0 ** um.budget_shift(job.power)
     for v, it in zip(expected.v_history, expected.iterations):
         fac = it.factors
         hv = job.h @ v
-        for rk, shift, r_prime in zip(rows, shifts, r_primes(job, v)):
+        for rk, sigma2, r_prime in zip(rows, job.sigma2, r_primes(job, v)):
+            shift = um.user_shift(hv[rk, :], sigma2)
             note("HV 2^-s", hv[rk, :] * 2.0**-shift)
             if scaled_r:
                 note("R' 2^-2s", r_prime * 2.0 ** (-2 * shift))
@@ -227,16 +230,15 @@ async def test_high_channel_seeds(dut):
     bench.assert_clean()
 
 
-# saturated pivot of the scaled R'_k
+# interference far above the noise
 
 # User 0 receives user 1's two layers near 2^16 against a noise power of 2^-120, so R'_0 2^120
-# saturates while the unscaled R'_0 stays in range and far from singular. The reciprocal square
-# roots of its pivots are zero, Z_0 = 0, the rate is exactly zero, the layer is absent and its
-# column of V is zero.
-def saturating_job(users, tag, base):
+# lies far above the wide range while the unscaled R'_0 stays in range and far from singular. With
+# rows at 2^66 and the smallest noise power R'_0 itself lies above the wide range instead.
+def saturating_job(users, tag, base, expo=8, noise=2.0**-120):
     rng = np.random.default_rng(0)
-    h = part_channel(rng, [8] * sum(n for n, _ in users), 6)
-    sigma2 = [2.0**-120, wide(np.mean(np.abs(h) ** 2) / 100.0)]
+    h = part_channel(rng, [expo] * sum(n for n, _ in users), 6)
+    sigma2 = [noise, wide(np.mean(np.abs(h) ** 2) / 100.0)]
     return uj.Job(m=6, users=users, alpha=[1.0, 1.5], sigma2=sigma2, power=1.0, h=h, iters=2, rounds=3, tag=tag,
                   base=base)
 
@@ -249,24 +251,310 @@ def pivot_ratio(job, expected):
     return min(float(np.real(low[j, j])) ** 2 / float(np.real(r_prime[j, j])) for j in range(len(low)))
 
 
+# largest part of user k's rows of HV as held, the noise, row and last terms of s_k on V, and the
+# model's s_k
+def shift_terms(job, v, k):
+    rows, _ = um.user_slices(job.users)
+    hv_rows = job.h[rows[k], :] @ v
+    part = largest_part(bf.wide(hv_rows))
+    noise = um.unbiased_exponent(job.sigma2[k])
+    row = um.unbiased_exponent(part) + 4 if part > 0.0 else None
+    return part, noise // 2, row, (noise + 126) // 2, um.user_shift(hv_rows, job.sigma2[k])
+
+
+def log_shifts(bench, job, v):
+    for k, sigma2 in enumerate(job.sigma2):
+        part, first, row, last, shift = shift_terms(job, v, k)
+        bench.log.info("    user %d: largest part 2^%.2f, square 2^%.2f sigma^2, terms %d, %s, %d, s_k %d", k,
+                       np.log2(part), np.log2(part**2 / sigma2), first, row, last, shift)
+
+
+# the square of the largest part lies above 2^118 sigma_k^2 and the last term sets s_k
+def last_term_sets(job, v, k):
+    part, first, row, last, shift = shift_terms(job, v, k)
+    return part**2 > 2.0**118 * job.sigma2[k] and row > last >= 0 and shift == last
+
+
 @cocotb.test()
-async def test_scaled_pivot_saturates_numeric(dut):
+async def test_strong_interference_in_scaled_range(dut):
     bench = await Bench.create(dut)
     await bench.start()
     user_sets = ([(1, 1), (2, 2)], [(2, 1), (2, 2)])
     jobs = [saturating_job(users, tag_of(bench, 12), bench.slot()) for users in user_sets]
     expected = [bench.load(job) for job in jobs]
     for job, exp in zip(jobs, expected):
-        bench.log.info("tag %#06x: status %#010x, n %d, WSR %s, mu %s, largest R' 2^%.2f, saturating above 2^%d "
-                       "when scaled", job.tag, exp.status, exp.n, ["%.4g" % w for w in exp.wsr_all],
-                       ["%.4g" % mu for mu in exp.mus], np.log2(largest_r_prime(job, exp)),
-                       2 * um.noise_shift(job.sigma2[0]) + 128)
-        first = exp.iterations[0].factors
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
         bench.log.info("    smallest pivot of the unscaled R'_0 %.3f of its diagonal", pivot_ratio(job, exp))
-        assert np.all(np.isinf(np.diag(first.low[0]))) and largest_r_prime(job, exp) < 2.0**127
-        assert pivot_ratio(job, exp) > 0.25
+        assert largest_r_prime(job, exp) < 2.0**127 and pivot_ratio(job, exp) > 0.25
+        assert last_term_sets(job, exp.v_history[0], 0)
+        assert exp.status == 0 and exp.n == 2
+        assert all(it.factors.rates[0] > 0.25 for it in exp.iterations)
+        check_held(bench, job, exp)
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# User 0's R'_0 lies above the largest wide value and its noise power is 2^-126, so s_0 = 0 and the
+# pivots of the scaled R'_0 saturate. Their reciprocal square roots are zero, Z_0 = 0, the rate is
+# exactly zero, the layer is absent and its column of V is zero.
+@cocotb.test()
+async def test_scaled_pivot_saturates_numeric(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    user_sets = ([(1, 1), (2, 2)], [(2, 1), (2, 2)])
+    jobs = [saturating_job(users, tag_of(bench, 13), bench.slot(), 66, 2.0**-126) for users in user_sets]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
+        first = exp.iterations[0].factors
+        r_prime = r_primes(job, exp.v_history[0])[0]
+        assert float(np.max(np.real(np.diag(r_prime)))) > bf.WIDE_MAX and first.shifts[0] == 0
+        assert np.all(np.isinf(np.diag(first.low[0])))
         assert exp.status == um.BIT_NUMERIC and exp.n == 2
         assert all(it.factors.rates[0] == 0.0 and it.factors.b[0, 0] == 0.0 for it in exp.iterations)
+        assert not np.any(exp.v[:, 0])
         check_held(bench, job, exp, scaled_r=False)
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# a fixed job of two single-row users
+
+# M = 4, K = 2, I = 1, R = 3, a matched-filter start, a zero threshold and P = 1. Both users have one
+# row and one stream, alpha = 1 and sigma^2 = 0x022AAAAB. The rows are written with exponent 5 and
+# the element words below, so H = 16 [1 0 0 0; 1 1 0 0]. Each user's interference lies 2^129 above
+# its noise, and the sum-rate is log2 2 + log2 5.
+FIXED_DESC = [0x00310204, 0, 0x3F800000, 0]
+FIXED_USER = [0x00000101, 0x3F800000, 0x022AAAAB, 0]
+FIXED_ROWS = [[0x4000, 0, 0, 0], [0x4000, 0x4000, 0, 0]]
+
+
+def fixed_job(tag, base):
+    image = bytes([5, 5] + [0] * 62) + b"".join(struct.pack("<I", word) for row in FIXED_ROWS for word in row)
+    h = bf.image_matrix(image, 2, 4)
+    sigma2 = bf.wide_value(FIXED_USER[2])
+    job = uj.Job(m=4, users=[(1, 1), (1, 1)], alpha=[1.0, 1.0], sigma2=[sigma2] * 2, power=1.0, h=h, iters=1,
+                 rounds=3, tag=tag, base=base)
+    words = job.desc_words()
+    assert words[:4] == [FIXED_DESC[0], tag, *FIXED_DESC[2:]] and words[16:24] == FIXED_USER * 2
+    assert not any(words[24:]) and bf.matrix_image(h) == image
+    return job
+
+
+@cocotb.test()
+async def test_fixed_two_user_job(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = fixed_job(tag_of(bench, 14), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    assert exp.status == 0 and exp.n == 1 and exp.emit == 2
+    assert abs(exp.wsr_all[0] - np.log2(10.0)) < 1e-4 and abs(exp.mu - 1.2275) < 1e-4
+    assert abs(um.power(exp.v) - 1.0) < 2.0**-10
+    check_held(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# interference of each user at the start, on its rows of HV, unscaled
+def start_interference(job):
+    v = um.scale_to(um.matched_filter(job.h, job.users), job.power)
+    hv = job.h @ v
+    rows, layers = um.user_slices(job.users)
+    found = []
+    for rk, lk in zip(rows, layers):
+        others = hv[rk, :].copy()
+        others[:, lk] = 0.0
+        found.append(np.sum(np.abs(others) ** 2, axis=1))
+    return v, found
+
+
+# drawn single-row users
+
+# Single-row users drawn at 10 to 20 dB of P = 2^16, whose noise is then lowered to 2^-129 of the
+# interference that each receives at the start
+def drawn_job(seed, users, tag, base):
+    rng = np.random.default_rng(seed)
+    snr_db = float(rng.uniform(10.0, 20.0))
+    m = int(rng.integers(4, 9))
+    job = uj.random_job(rng, m, [(1, 1)] * users, snr_db=snr_db, power=2.0**16, iters=2, rounds=4, tag=tag,
+                        base=base)
+    _, received = start_interference(job)
+    job.sigma2 = [wide(float(power[0]) * 2.0**-129) for power in received]
+    return job
+
+
+@cocotb.test()
+async def test_noise_far_below_interference(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [drawn_job(seed, users, tag_of(bench, 15), bench.slot()) for users in (2, 3) for seed in range(4)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
+        start, received = start_interference(job)
+        assert np.array_equal(start, exp.v_history[0])
+        ratios = [float(power[0]) / sigma2 for power, sigma2 in zip(received, job.sigma2)]
+        assert all(abs(np.log2(ratio) - 129.0) < 2.0**-20 for ratio in ratios)
+        assert all(last_term_sets(job, start, k) for k in range(len(job.users)))
+        assert exp.status == 0 and exp.n == 2
+        check_held(bench, job, exp)
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# a row without interference
+
+# User 0 has two rows on distinct antennas. Its first row carries its own layer on antenna 0 and
+# user 1's on antenna 2, and its second row, on antenna 0 alone, carries its own layer 10 dB above
+# the noise and no interference at all. The noise is 2^-129 of the interference on the first row,
+# so the first pivot of R'_0 lies 2^129 above sigma_0^2 and the second is sigma_0^2 itself. User 1
+# has one row on antennas 2 and 3 at 10 dB.
+def two_row_job(seed, tag, base):
+    rng = np.random.default_rng(seed)
+    users = [(2, 1), (1, 1)]
+    h = np.zeros((3, 4), dtype=np.complex128)
+    parts = uj.cgauss(rng, 5) * 2.0**10
+    h[0, [0, 2]] = parts[:2]
+    h[1, 0] = parts[2]
+    h[2, 2:] = parts[3:]
+    h = bf.image_matrix(bf.matrix_image(h), 3, 4)
+    hv = h @ um.scale_to(um.matched_filter(h, users), 1.0)
+    noise = abs(hv[0, 1]) ** 2 * 2.0**-129
+    h[1] *= np.sqrt(10.0 * noise) / abs(hv[1, 0])
+    h = bf.image_matrix(bf.matrix_image(h), 3, 4)
+    sigma2 = [wide(noise), wide(np.sum(np.abs(h[2]) ** 2) / 10.0)]
+    alpha = [wide(a) for a in rng.uniform(0.5, 2.0, 2)]
+    return uj.Job(m=4, users=users, alpha=alpha, sigma2=sigma2, power=1.0, h=h, iters=2, rounds=4, tag=tag,
+                  base=base)
+
+
+@cocotb.test()
+async def test_row_without_interference(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [two_row_job(seed, tag_of(bench, 16), bench.slot()) for seed in range(3)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
+        hv = job.h @ exp.v_history[0]
+        low = exp.iterations[0].factors.low[0]
+        bench.log.info("    interference on row 0 2^%.3f sigma_0^2, own layer on row 1 %.3f sigma_0^2",
+                       np.log2(abs(hv[0, 1]) ** 2 / job.sigma2[0]), abs(hv[1, 0]) ** 2 / job.sigma2[0])
+        assert hv[1, 1] == 0.0 and abs(np.log2(abs(hv[0, 1]) ** 2 / job.sigma2[0]) - 129.0) < 2.0**-20
+        assert float(np.real(low[1, 1])) ** 2 == pytest.approx(job.sigma2[0], rel=1e-12)
+        assert last_term_sets(job, exp.v_history[0], 0)
+        assert exp.status == 0 and exp.n == 2
+        check_held(bench, job, exp)
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# shift set by its last term
+
+# User 0 has one row, whose largest part's square lies 2^ratio above its noise, and receives user
+# 1's two layers. User 1 has two rows at 10 dB. The channel is raised with the ratio, so that the
+# noise stays in range, and R'_0 reaches 2^119 at the largest ratio. User 0's noise lies below half
+# an ulp of every sum it enters, and the jobs of a seed differ otherwise by powers of two only, so
+# the block must write the same record and V for each ratio.
+CLAMP_RATIOS = ((121.0, 0), (160.0, 20), (200.0, 40), (240.0, 60))
+
+
+def clamped_job(seed, ratio, expo, tag, base):
+    rng = np.random.default_rng(seed)
+    users = [(1, 1), (2, 2)]
+    h = bf.image_matrix(bf.matrix_image(uj.cgauss(rng, (3, 6)) * 2.0**expo), 3, 6)
+    top = largest_part(bf.wide(h[0] @ um.scale_to(um.matched_filter(h, users), 1.0)))
+    sigma2 = [wide(top**2 * 2.0**-ratio), wide(np.mean(np.abs(h[1:]) ** 2) / 10.0)]
+    alpha = [wide(a) for a in rng.uniform(0.5, 2.0, 2)]
+    return uj.Job(m=6, users=users, alpha=alpha, sigma2=sigma2, power=1.0, h=h, iters=2, rounds=4, tag=tag,
+                  base=base)
+
+
+@cocotb.test()
+async def test_last_term_sets_shift(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [clamped_job(seed, ratio, expo, tag_of(bench, 17), bench.slot()) for seed in (0, 1)
+            for ratio, expo in CLAMP_RATIOS]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
+        assert last_term_sets(job, exp.v_history[0], 0)
+        assert largest_r_prime(job, exp) < 2.0**120
+        assert exp.status == 0 and exp.n == 2
+        check_held(bench, job, exp)
+    failures = await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs))
+
+    # the block's record and V of each seed at every ratio, against those at the first
+    seen = [((obs.record or [])[:1] + (obs.record or [])[2:], obs.v_image) for _, obs in bench.observed]
+    for index, (job, results) in enumerate(zip(jobs, seen)):
+        if results != seen[index - index % len(CLAMP_RATIOS)]:
+            failures.append(f"tag {job.tag:#06x}: record or V differs from that of the same seed at the first ratio")
+    report(failures)
+    bench.assert_clean()
+
+
+# lone single-stream form at an SNR and an INR of 2^64
+
+# The lone single-stream form of the user unit forms NUM = p_3 W_k from the last pivot of the
+# scaled R'_k. K = 2, N = (1, 4), d = (1, 1), sigma^2 = 2 and alpha = 1, with the warm V = [e_0 e_1]
+# and P = 2, so HV is the first two columns of H at the start. User 1's own layer lies on its rows
+# 0 to 2 at an SNR of 2^64 and user 0's layer on its row 3 at an INR of 2^64, where p_3 W_1 lies
+# near 2^130.6 unscaled.
+def lone_form_job(seed, tag, base):
+    rng = np.random.default_rng(seed)
+    level = np.sqrt(2.0**64 * 2.0)
+    phases = np.exp(2j * np.pi * rng.random(4))
+    h = np.zeros((5, 4), dtype=np.complex128)
+    h[0, :2] = [0.75 - 0.5j, 0.25 + 0.5j]
+    h[1:4, 1] = level * phases[:3]
+    h[4, 0] = level * phases[3]
+    h = bf.image_matrix(bf.matrix_image(h), 5, 4)
+    v = np.zeros((4, 2), dtype=np.complex128)
+    v[0, 0] = v[1, 1] = 1.0
+    return uj.Job(m=4, users=[(1, 1), (4, 1)], alpha=[1.0, 1.0], sigma2=[2.0, 2.0], power=2.0, h=h, iters=2,
+                  rounds=4, warm=True, v_warm=v, tag=tag, base=base)
+
+
+# p_3 W_1 of user 1 in each iteration of the model's run, unscaled and as the unit holds it
+def lone_products(exp):
+    found = []
+    for it in exp.iterations:
+        fac = it.factors
+        product = float(np.real(fac.low[1][3, 3])) ** 2 * float(np.real(fac.w[1][0, 0]))
+        found.append((product, product * 2.0 ** (-2 * fac.shifts[1]), float(np.real(fac.w[1][0, 0]))))
+    return found
+
+
+@cocotb.test()
+async def test_lone_form_snr_and_inr_of_2_64(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [lone_form_job(seed, tag_of(bench, 18), bench.slot()) for seed in (0, 1)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
+        hv = job.h @ job.v_warm
+        snr = np.abs(hv[1:4, 1]) ** 2 / job.sigma2[1]
+        inr = abs(hv[4, 0]) ** 2 / job.sigma2[1]
+        products = lone_products(exp)
+        for product, held, weight in products:
+            bench.log.info("    p_3 W_1 2^%.2f, held 2^%.2f, W_1 2^%.2f", np.log2(product), np.log2(held),
+                           np.log2(weight))
+        assert np.array_equal(exp.v_history[0], job.v_warm)
+        assert np.all(np.abs(np.log2(snr) - 64.0) < 2.0**-10) and abs(np.log2(inr) - 64.0) < 2.0**-10
+        assert not np.any(hv[1:4, 0]) and hv[4, 1] == 0.0
+        assert products[0][0] > bf.WIDE_MAX
+        assert all(held < 2.0**-60 * bf.WIDE_MAX and weight < 2.0**125 for _, held, weight in products)
+        assert exp.status == 0 and exp.n == 2
+        check_held(bench, job, exp)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
