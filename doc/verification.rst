@@ -109,25 +109,43 @@ range, rounds the scale factor to the wide format and applies a factor outside t
 two passes. The model tests ``test_scale_factor_rounded_to_wide``,
 ``test_scale_factor_outside_the_wide_range``, ``test_start_scaled_outside_the_wide_range``,
 ``test_search_norms_below_the_wide_range``, ``test_probe_norm_at_the_top_of_the_wide_range`` and
-``test_zero_rates_open_no_stop`` pin these rules. The model measures each pivot of R'_k against
-the largest wide value times 2^2s_k, which is the saturation of the scaled R'_k 2^-2s_k that the
-block factors, and holds a saturated pivot as an infinity, so its reciprocal square root and the
-rest of its column are zero. ``test_noise_shift``, ``test_saturated_scaled_pivot_sets_numeric``
-and ``test_scaled_pivot_inside_range`` pin this rule. The model applies the saturation rule of
-the search to the elements of Y and X times 2^c and to ||Y||_F^2, ||X||_F^2 and p times 2^2c, as
-the solver holds them, and it forms the updated V as 2^c G^H X before the scale check removes the
-factor. ``test_probe_norm_at_the_top_of_the_wide_range`` runs at six budgets from 2^-126 to
-1.9 2^127, and ``test_budget_shift``, ``test_saturation_rule_follows_the_budget`` and
-``test_update_removes_the_shift`` pin the shift and its removal. When a search ends at mu = 0
-with 0 < p(0) < 2^-64 P, the model runs probe 0 again at c_0 from the exponent of p(0). That run
-solves the same A, so the model keeps the first run's X and pivot and norm tests and reads only
-the saturation rule again, with Y, X and the norms times 2^c_0. The updated V is then formed as
-2^c_0 G^H X, and the scale check removes 2^c_0. The threshold is an open decision with the
-rounding margin of p. The specification does not say what a saturated second run gives, and the
-model then fails the search as at an infeasible final probe. ``test_second_run_of_probe_zero``
-(a V of 2^-70 that flushes at c = -60 and is exact at c_0 = 70), ``test_second_run_threshold``
-(p(0) at and below 2^-64 P for four budgets, and p(0) = 0) and ``test_second_run_saturates`` pin
-the rule.
+``test_zero_rates_open_no_stop`` pin these rules.
+
+The model takes s_k of each user and iteration from the rule of the interface specification's
+section Number formats (``user_shift``), with h_k read from the user's rows of HV computed in
+float64 and rounded to the wide format, and a saturated part counted at exponent 128. The block
+takes h_k from the HV it summed in wide arithmetic, so a part within an ulp of a power of two can
+give an h_k one apart. Both shifts give the same results and differ only in the range of the values
+held. The model measures each pivot of R'_k against the largest wide value times 2^2s_k, which is
+the saturation of the scaled R'_k 2^-2s_k that the block factors, and holds a saturated pivot as an
+infinity, so its reciprocal square root and the rest of its column are zero. It does not model the
+saturation of the product that the user unit forms for a single-stream user's T_k, so
+``test_range_user.test_lone_form_snr_and_inr_of_2_64`` checks from the model's run that this product
+stays in range as the unit holds it. ``test_user_shift`` pins s_k on chosen rows: zero rows, parts
+that flush, each of the three terms setting it, saturated parts, a part that rounds up to a power of
+two when held, and each pair of terms tied and one apart. ``test_user_shift_properties`` checks on
+4000 drawn rows from flushed to saturated that the scaled noise lies in [2^-126, 4) and that no part
+whose square is at least 2^-126 sigma_k^2 flushes when scaled. Unless the last term sets s_k with
+the largest square above 2^118 sigma_k^2, the scaled parts must lie below 2^-3 and the scaled
+diagonal below 5, and otherwise s_k must be at least zero.
+``test_strong_interference_held_in_range`` (interference near 2^16 against noise of 2^-120 and
+2^-100, s_0 set by the last and by the row term) and ``test_saturated_scaled_pivot_sets_numeric``
+(R'_0 itself above the wide range, s_0 = 0) pin the saturation rule.
+
+The model applies the saturation rule of the search to the elements of Y and X times 2^c and to
+||Y||_F^2, ||X||_F^2 and p times 2^2c, as the solver holds them, and it forms the updated V as 2^c
+G^H X before the scale check removes the factor. ``test_probe_norm_at_the_top_of_the_wide_range``
+runs at six budgets from 2^-126 to 1.9 2^127, and ``test_budget_shift``,
+``test_saturation_rule_follows_the_budget`` and ``test_update_removes_the_shift`` pin the shift and
+its removal. When a search ends at mu = 0 with 0 < p(0) < 2^-64 P, the model runs probe 0 again at
+c_0 from the exponent of p(0). That run solves the same A, so the model keeps the first run's X and
+pivot and norm tests and reads only the saturation rule again, with Y, X and the norms times 2^c_0.
+The updated V is then formed as 2^c_0 G^H X, and the scale check removes 2^c_0. The threshold is an
+open decision with the rounding margin of p. The specification does not say what a saturated second
+run gives, and the model then fails the search as at an infeasible final probe.
+``test_second_run_of_probe_zero`` (a V of 2^-70 that flushes at c = -60 and is exact at c_0 = 70),
+``test_second_run_threshold`` (p(0) at and below 2^-64 P for four budgets, and p(0) = 0) and
+``test_second_run_saturates`` pin the rule.
 
 The emitted V is compared as a whole and column by column. The checker's own tests in
 ``dv/top/test_check.py`` run under ``make model-test``:
@@ -749,12 +767,49 @@ Algorithm
        and with every reciprocal square root within 2 ulp. A second job, whose squares flushed
        before the rows were scaled, completes without ``NUMERIC``.)
      - ``numeric_flag``, ``top_numeric``, ``top_numeric_job``
-   * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: a noise power of
-       2^-120 against two interfering layers near 2^16, so R'_k 2^120 saturates while R'_k stays
-       in range and far from singular. The user's rate is exactly zero, its layer is absent and
-       its column of V is zero.
+   * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: R'_0 itself
+       above the largest wide value (two interfering layers near 2^66 against a noise power of
+       2^-126, so s_0 = 0). The user's rate is exactly zero, its layer is absent and its column
+       of V is zero.
      - ``test_range_user.test_scaled_pivot_saturates_numeric`` (a user of one row and one of two
        rows, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
+     - not measured
+   * - interference 2^126 or more above the noise with R'_k in range: a noise power of 2^-120
+       against two interfering layers near 2^16, so R'_k 2^120 would lie above the wide range
+       while R'_k is far from singular. The last term of the rule sets s_0, and the job completes
+       without ``NUMERIC`` with a nonzero rate for that user.
+     - ``test_range_user.test_strong_interference_in_scaled_range`` (a user of one row and one of
+       two rows, the three bits compared exactly)
+     - not measured
+   * - a fixed job of two single-row users (M = 4, I = 1, R = 3, a matched-filter start, P = 1,
+       sigma^2 = 0x022AAAAB, H = 16 [1 0 0 0; 1 1 0 0] written with row exponent 5), each user's
+       interference 2^129 above its noise: status 0, WSR_1 = log2 10 and mu = 1.2275 in the
+       model, V against the model
+     - ``test_range_user.test_fixed_two_user_job``
+     - not measured
+   * - two and three single-row users drawn at 10 to 20 dB of P = 2^16 (M from 4 to 8), each
+       noise power then lowered to 2^-129 of the interference that the user receives at the
+       start, so the last term sets every s_k, with status 0 and n = 2
+     - ``test_range_user.test_noise_far_below_interference`` (seeds 0 to 3 of each)
+     - not measured
+   * - a two-row user whose second row receives no interference at all (rows on distinct
+       antennas, its own layer 10 dB above the noise there) while its first row receives
+       interference 2^129 above the noise, so the second pivot of R'_0 is sigma_0^2 itself,
+       with status 0 and n = 2
+     - ``test_range_user.test_row_without_interference`` (seeds 0 to 2)
+     - not measured
+   * - a single-row user whose largest part's square lies 2^121, 2^160, 2^200 and 2^240 above
+       its noise, beside a two-stream user at 10 dB, so the last term sets s_0 and the scaled
+       rows and R'_0 reach about 2^58 and 2^115. The jobs of a seed differ only by powers of two and by a
+       noise power below half an ulp of every sum it enters, so the block must write the same
+       record and V at every ratio.
+     - ``test_range_user.test_last_term_sets_shift`` (seeds 0 and 1)
+     - not measured
+   * - the lone single-stream form at an SNR and an INR of 2^64 at the top level (K = 2,
+       N = (1, 4), d = (1, 1), sigma^2 = 2, a warm V = [e_0 e_1] with P = 2, user 1's own layer on
+       its rows 0 to 2 and user 0's layer on its row 3). p_3 W_1 lies near 2^130.6 unscaled and
+       near 2^58.6 as the unit holds it, and the job completes without ``NUMERIC``.
+     - ``test_range_user.test_lone_form_snr_and_inr_of_2_64`` (two draws of the phases)
      - not measured
    * - a single-stream user of one row whose sigma_k^2 W_k lies above the largest wide value while
        every entry of R'_k stays below 2^127 (rows at 2^65, sigma^2 near 2^123), mu = 0 and V_3
