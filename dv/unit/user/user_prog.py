@@ -202,7 +202,9 @@ def user_section(lone):
     # With one stream W = 1 + |z|^2 = NUM / p_3, where NUM = p_3 (1 + |z_0|^2 + |z_1|^2 + |z_2|^2)
     # + |x_3|^2 and x_3 is row 3 before its pivot scaling. NUM does not wait for the last rsqrt,
     # so 1/sqrt(W) = rsqrt(NUM) p_3 g_3 is ready one rsqrt earlier than rsqrt(W) would be, and
-    # the T entries take it. A lone user takes this form, a group the shorter one above.
+    # the T entries take it times sqrt(alpha), as the group form takes sqrt(alpha / W) whole,
+    # because sqrt(alpha) times a leading row of u can pass the range where T does not. A lone
+    # user takes this form, a group the shorter one above.
     # W itself is summed as (1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |x_3|^2 g_3^2, and D as
     # sqrt(alpha) W rsqrt(W), because NUM g_3^2 and the scale above come to 1 for Z = 0 only
     # within the rounding of rsqrt(p_3), and r and D must then be exact.
@@ -218,6 +220,7 @@ def user_section(lone):
         cadd(NUM, t, Q3, d1=1, check=1)
         rsq(HSN, NUM, d1=1)
         cmul(SP3, R[(3, 3)], G[3], d1=1)
+        cmul(SP3, SQA, SP3, d1=1)
         cmul(HS, HSN, SP3, d1=1)
         cmul(G3SQ, G[3], G[3], d1=1)
         t = tmp()
@@ -298,16 +301,14 @@ def user_section(lone):
             stt(t, 0, q, d1=1)
         return
 
-    # T = sqrt(alpha) conj(u) / sqrt(W). For the leading rows u_q = a_q - conj(bb_q) u_3, and
+    # T = sqrt(alpha / W) conj(u). For the leading rows u_q = a_q - conj(bb_q) u_3, and
     # u_3 / sqrt(W) = rsqrt(NUM) z_3, so neither term waits on the other's last rsqrt.
     SCALED_U3 = X(3, 1)
     cmul(SCALED_U3, HSN, X(3, 0), d1=1)
     for q in range(4):
         if q < 3:
-            lead = tmp()
-            cmul(lead, SQA, Y[q], conj=1, d1=1)
             first = tmp()
-            cmul(first, HS, lead, d1=1)
+            cmul(first, HS, Y[q], conj=1, d1=1)
             cross = tmp()
             cmul(cross, SQA, BB[q], d1=1)
             second = tmp()
