@@ -791,18 +791,27 @@ Algorithm
        below the range and saturated above it, against float64 and the format's rules
      - ``test_user.test_d_shift``
      - not measured
-   * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``: sigma^2 = 2^-100
-       and a part at 2^80, so that R'_k itself lies near 2^161 and the last term caps s_k at 13.
-       The other user is held to float64.
+   * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``: sigma^2 = 2^-60
+       and a part at 2^84, so that R'_k itself lies near 2^169, above 2^226 sigma^2, and the last
+       term caps s_k at 20. The other user is held to float64.
      - ``test_user.test_numeric_saturated_pivot``
      - not measured
    * - a part at 2^75 on the first or the second row of R'_k against a noise power of 2^10 or
        2^-10, where the noise term alone would saturate that pivot of the scaled R'_k. The last
-       term sets s_k, ``NUMERIC`` is clear and both users are held to float64. With a noise power
-       of 1 and the part on the second row, the scaled square of the first row's interfering part
-       (0.25) flushes and r_k misses float64 by 25%, which ``test_weak_row_beside_last_term``
-       keeps as an expected failure.
-     - ``test_user.test_pivot_in_range_by_row_scale``, ``test_user.test_weak_row_beside_last_term``
+       term sets s_k, ``NUMERIC`` is clear and both users are held to float64.
+     - ``test_user.test_pivot_in_range_by_row_scale``
+     - not measured
+   * - a weak row beside the last term: the same job with a noise power of 1 or 1/2 and the part
+       on the second row, so the first row receives a quarter of the noise power (a square of
+       2^-102 or 2^-100 when scaled) beside a square 2^151 above it. ``NUMERIC`` is clear and both
+       users are held to float64.
+     - ``test_user.test_weak_row_beside_last_term``
+     - not measured
+   * - a product of scaled parts that flushes while the last term sets s_k: the same job with the
+       part at 2^75 on either row and the other row's interfering part at 0.75 2^(s_k - 63), whose
+       square is 0.5625 2^-126 when scaled, below 2^-26 of the scaled noise power (2^-100 or
+       2^-99). ``NUMERIC`` is clear and both users are held to float64.
+     - ``test_user.test_flushed_square_beside_last_term``
      - not measured
    * - the lone single-stream user at an SNR and an INR of 2^64 (K = 2, N = (1, 4), d = (1, 1),
        sigma^2 = 2, the own layer on rows 0 to 2 and the other layer on row 3), whose
@@ -811,8 +820,9 @@ Algorithm
      - ``test_user.test_lone_user_snr_inr_2_64_held``
      - not measured
    * - the lone single-stream user's NUM = p_3 W_k above the largest wide value at s_k, with W_k
-       near 2^100 and R'_k inside the range (the same shape, sigma^2 = 2^-100, the own layer at an
-       SNR of 2^98 and the other layer at an INR of 2^160, so W_k p_3 lies above 2^250 sigma^2).
+       near 2^100 and R'_k inside the range (the same shape, sigma^2 = 2^-60, the own layer at an
+       SNR of 2^98 and the other layer at an INR of 2^160, so W_k p_3 lies above 2^224 sigma^2 and
+       the last term sets s_k to 20).
        ``NUMERIC`` is set and T_k is zero, with the rates, D and the other user's T held to
        float64.
      - ``test_user.test_lone_user_num_saturates``
@@ -828,8 +838,9 @@ Algorithm
        at 2^4, 2^40 and 2^90. ``NUMERIC`` is clear and both users are held to float64.
      - ``test_user.test_zero_interference_row_beside_2_129``
      - not measured
-   * - the last term setting s_k: sigma^2 = 2^-100 for four users of two rows at 2^20 and 2^-20
-       in each combination. Three users take s_k = 13 from the last term and one from its rows.
+   * - the last term setting s_k: sigma^2 = 2^-60 for four users of two rows at 2^20 and 2^-20
+       in each combination. Three users take s_k = 20 from the last term, with a scaled noise
+       power of 2^-100, and one takes s_k from its rows.
        ``NUMERIC`` is clear and every user is held to float64.
      - ``test_user.test_last_term_sets_shift``
      - not measured

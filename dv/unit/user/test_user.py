@@ -786,11 +786,14 @@ def user_parts(job, hv, k):
     return [p for z in rows for p in (z.real, z.imag) if p != 0]
 
 
+def last_term(sigma2):
+    return (exponent(sigma2) + 100) // 2
+
+
 def row_scale(job, hv, k):
-    """s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 126) / 2)) and the term that sets it:
+    """s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)) and the term that sets it:
     noise, rows or last."""
-    e = exponent(job.sigma2[k])
-    noise, last = e // 2, (e + 126) // 2
+    noise, last = exponent(job.sigma2[k]) // 2, last_term(job.sigma2[k])
     parts = user_parts(job, hv, k)
     low = max(noise, max(exponent(p) for p in parts) + 4) if parts else noise
     if low > last:
@@ -821,7 +824,7 @@ async def test_noise_range_ends(dut):
             assert peak > WIDE_MAX, f"R'_1 peaks at {peak:.3g}, inside the wide range"
         else:
             least = np.min(np.abs(rows) ** 2)
-            assert least < 2.0 ** -126, f"the squares of the rows reach down to {least:.3g} only"
+            assert least < WIDE_MIN, f"the squares of the rows reach down to {least:.3g} only"
         shift, term = row_scale(job, hv, 1)
         assert term == "rows", f"s_1 = {shift} is set by the {term} term"
         smallest = min(abs(p) for p in user_parts(job, hv, 1))
@@ -901,17 +904,18 @@ async def test_lone_user_snr_inr_2_64_held(dut):
 async def test_lone_user_num_saturates(dut):
     """The lone single-stream user's NUM = p_3 W_1 above the range at s_1, while W_1 stays below
     2^125 and R'_1 inside the wide range. K = 2, N = (1, 4), d = (1, 1), alpha = 1, sigma^2 of 2
-    for user 0 and 2^-100 for user 1, whose own layer lies on its rows 0 to 2 at an SNR of 2^98
-    and user 0's layer on its row 3 at an INR of 2^160. W_1 p_3 is then above 2^250 sigma_1^2.
-    NUMERIC must be set and T_1 must be zero. The rates, D and user 0's T are held to
-    float64."""
+    for user 0 and 2^-60 for user 1, whose own layer lies on its rows 0 to 2 at an SNR of 2^98
+    and user 0's layer on its row 3 at an INR of 2^160. The last term sets s_1 to 20, and W_1 p_3
+    lies above 2^224 sigma_1^2. NUMERIC must be set and T_1 must be zero. The rates, D and user
+    0's T are held to float64."""
     harness = await setup(dut, 19)
     rng = np.random.default_rng(39)
-    job, hv, ref, weight, num = lone_user_job(rng, [2.0, 2.0 ** -100], 2.0 ** 98, 2.0 ** 160)
+    job, hv, ref, weight, num = lone_user_job(rng, [2.0, 2.0 ** -60], 2.0 ** 98, 2.0 ** 160)
     shift, term = row_scale(job, hv, 1)
     peak = np.max(np.diag(interference(job, hv, 1)).real)
     assert weight < 2.0 ** 125 and peak < WIDE_MAX, f"W_1 {weight:.3g}, R'_1 up to {peak:.3g}"
-    assert weight * peak > 2.0 ** 250 * job.sigma2[1], "W_1 R'_1 inside the range of step 2"
+    assert (shift, term) == (20, "last"), (shift, term)
+    assert weight * peak > 2.0 ** 224 * job.sigma2[1], "W_1 R'_1 inside the range of step 2"
     assert num * 2.0 ** (-2 * shift) > WIDE_MAX, f"NUM in range at s_1 = {shift}"
     job.drive(dut)
     got = await run_iteration(dut, harness, job, hv, 1)
@@ -998,8 +1002,8 @@ def pivot_job(pivot, sigma2, level):
 async def test_pivot_in_range_by_row_scale(dut):
     """A part at 2^75 on the first or the second row of R'_0, against a noise power of 2^10 or
     2^-10. The noise term alone would leave that pivot of the scaled R'_0 above the range. The
-    last term sets s_0, R'_0 lies inside the range when scaled, NUMERIC is clear, and both users
-    are held to float64."""
+    last term sets s_0 to 55 or 45, R'_0 lies inside the range when scaled, NUMERIC is clear, and
+    both users are held to float64."""
     harness = await setup(dut, 17)
     for pivot, sigma2 in ((0, 2.0 ** 10), (1, 2.0 ** -10)):
         job, hv = pivot_job(pivot, sigma2, 2.0 ** 75)
@@ -1013,36 +1017,66 @@ async def test_pivot_in_range_by_row_scale(dut):
         dut._log.info(f"pivot {pivot}: s_0 {shift}, worst {worst:.2e}")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_weak_row_beside_last_term(dut):
-    """Known issue: the job of test_pivot_in_range_by_row_scale with the part at 2^75 on the
-    second row and sigma_0^2 = 1. The last term sets s_0 = 63, so the square of the first row's
-    interfering part (0.5, 0.25 unscaled) is 2^-128 when scaled and flushes, although it is a
-    fifth of R'_0[0, 0] = 1.25. W_0 is then 1.833 against 1.625 and r_0 0.874 against 0.700,
-    with NUMERIC clear. The block follows the specified rule and arithmetic here, and a
-    float64 run with that square removed gives the block's rate."""
+    """The job of test_pivot_in_range_by_row_scale with the part at 2^75 on the second row and
+    sigma_0^2 of 1 or 1/2. The first row's interfering part (0.5) has a square of 1/4, a fifth or
+    a third of R'_0[0, 0], beside a square of 2^151 on the second row. The last term sets s_0 to
+    50 or 49, and that square is 2^-102 or 2^-100 when scaled, inside the range. NUMERIC must be
+    clear and both users are held to float64."""
     harness = await setup(dut, 27)
-    job, hv = pivot_job(1, 1.0, 2.0 ** 75)
-    shift, term = row_scale(job, hv, 0)
-    weak = abs(hv[0, 1]) ** 2
-    assert term == "last" and weak * 2.0 ** (-2 * shift) < WIDE_MIN, (shift, term)
-    assert weak > interference(job, hv, 0)[0, 0].real / 8, "the flushed square is negligible"
-    got, _, _ = await one_job(dut, harness, job, hv)
-    assert got["numeric"] == 0, "NUMERIC set"
+    for sigma2 in (1.0, 0.5):
+        job, hv = pivot_job(1, sigma2, 2.0 ** 75)
+        shift, term = row_scale(job, hv, 0)
+        weak = abs(hv[0, 1]) ** 2
+        assert term == "last" and largest_square(job, hv, 0) > 2.0 ** 90 * sigma2, (shift, term)
+        assert weak * 2.0 ** (-2 * shift) >= WIDE_MIN, (shift, weak)
+        assert weak > interference(job, hv, 0)[0, 0].real / 8, "the weak square is negligible"
+        got, _, worst = await one_job(dut, harness, job, hv)
+        assert got["numeric"] == 0, "NUMERIC set"
+        dut._log.info(f"sigma_0^2 {sigma2}: s_0 {shift}, weak square "
+                      f"2^{math.log2(weak * 2.0 ** (-2 * shift)):.0f} scaled, worst {worst:.2e}")
+
+
+@cocotb.test()
+async def test_flushed_square_beside_last_term(dut):
+    """The job of test_weak_row_beside_last_term, with the strong part on either row, and the
+    other row's interfering part lowered to 0.75 2^(s_0 - 63). Its square is 0.5625 2^-126 when
+    scaled and flushes, below 2^-26 of the scaled noise power (2^-100 for sigma_0^2 = 1 and
+    2^-99 for 1/2). NUMERIC must be clear and both users are held to float64."""
+    harness = await setup(dut, 28)
+    for pivot in (0, 1):
+        for sigma2 in (1.0, 0.5):
+            job, hv = pivot_job(pivot, sigma2, 2.0 ** 75)
+            shift, term = row_scale(job, hv, 0)
+            hv[1 - pivot, 1] = 0.75 * 2.0 ** (shift - 63)
+            assert row_scale(job, hv, 0) == (last_term(sigma2), "last"), (shift, term)
+            assert largest_square(job, hv, 0) > 2.0 ** 90 * sigma2
+            noise = sigma2 * 2.0 ** (-2 * shift)
+            flushed = abs(hv[1 - pivot, 1]) ** 2 * 2.0 ** (-2 * shift)
+            assert flushed < WIDE_MIN, f"the weak square {flushed:.3g} is in range when scaled"
+            assert flushed < 2.0 ** -26 * noise, (flushed, noise)
+            got, _, worst = await one_job(dut, harness, job, hv)
+            assert got["numeric"] == 0, "NUMERIC set"
+            dut._log.info(f"pivot {pivot}, sigma_0^2 {sigma2}: s_0 {shift}, flushed square "
+                          f"2^{math.log2(flushed):.2f} against noise 2^{math.log2(noise):.0f}, "
+                          f"worst {worst:.2e}")
 
 
 @cocotb.test()
 async def test_numeric_saturated_pivot(dut):
     """A pivot of the scaled R'_0 that saturates sets NUMERIC, the first pivot and a later one.
-    With sigma_0^2 = 2^-100 the last term caps s_0 at 13, and a part at 2^80 puts R'_0 near 2^161
-    and its scaled diagonal near 2^135. The other user is held to float64."""
+    With sigma_0^2 = 2^-60 the last term caps s_0 at 20, and a part at 2^84 puts R'_0 near 2^169,
+    above 2^226 sigma_0^2, and its scaled diagonal near 2^129. The other user is held to
+    float64."""
     harness = await setup(dut, 20)
     for pivot in (0, 1):
-        job, hv = pivot_job(pivot, 2.0 ** -100, 2.0 ** 80)
+        job, hv = pivot_job(pivot, 2.0 ** -60, 2.0 ** 84)
         shift, term = row_scale(job, hv, 0)
         diagonal = np.diag(interference(job, hv, 0)).real
         scaled = diagonal * 2.0 ** (-2 * shift)
-        assert term == "last" and diagonal[pivot] > WIDE_MAX, (shift, term, diagonal)
+        assert (shift, term) == (20, "last") and diagonal[pivot] > WIDE_MAX, (shift, term)
+        assert diagonal[pivot] > 2.0 ** 226 * job.sigma2[0], diagonal
         assert scaled[pivot] > WIDE_MAX and scaled[0 if pivot else 1] < WIDE_MAX, scaled
         job.drive(dut)
         ref, _ = user_reference(job, hv)
@@ -1129,15 +1163,15 @@ async def test_zero_interference_row_beside_2_129(dut):
 
 @cocotb.test()
 async def test_last_term_sets_shift(dut):
-    """sigma^2 = 2^-100 for four users of two rows, with the rows at 2^20 and 2^-20: both rows
+    """sigma^2 = 2^-60 for four users of two rows, with the rows at 2^20 and 2^-20: both rows
     of user 0 high, user 1 high then low, user 2 low then high and both rows of user 3 low. For
-    users 0 to 2 the largest part's square lies above 2^118 sigma^2, so the last term sets s_k
-    to 13 and the scaled noise power to 2^-126. User 3 takes s_k from its rows. NUMERIC must be
+    users 0 to 2 the largest part's square lies above 2^90 sigma^2, so the last term sets s_k
+    to 20 and the scaled noise power to 2^-100. User 3 takes s_k from its rows. NUMERIC must be
     clear and every user is held to float64."""
     harness = await setup(dut, 23)
     rng = np.random.default_rng(43)
     levels = ((20, 20), (20, -20), (-20, 20), (-20, -20))
-    job = Job([2] * 4, [1] * 4, [rng.uniform(0.5, 2.0) for _ in range(4)], [2.0 ** -100] * 4)
+    job = Job([2] * 4, [1] * 4, [rng.uniform(0.5, 2.0) for _ in range(4)], [2.0 ** -60] * 4)
     hv, _ = random_hv(rng, job)
     for k, pair in enumerate(levels):
         for q, level in enumerate(pair):
@@ -1145,8 +1179,9 @@ async def test_last_term_sets_shift(dut):
     hv = round_hv(hv)
     shifts = [row_scale(job, hv, k) for k in range(job.k)]
     for k in range(3):
-        assert largest_square(job, hv, k) > 2.0 ** 118 * job.sigma2[k], k
-        assert shifts[k] == (13, "last"), shifts
+        assert largest_square(job, hv, k) > 2.0 ** 90 * job.sigma2[k], k
+        assert shifts[k] == (20, "last"), shifts
+        assert job.sigma2[k] * 2.0 ** (-2 * shifts[k][0]) == 2.0 ** -100, k
     assert shifts[3][1] == "rows", shifts
     got, _, worst = await one_job(dut, harness, job, hv)
     assert got["numeric"] == 0, "NUMERIC set"
@@ -1164,7 +1199,8 @@ async def test_spare_lanes_ignored(dut):
     """The lanes at or above L hold saturated, very large and very small parts, and the results
     must be those of the same job with zeros there, bit for bit, and held to float64. User 1
     (sigma^2 = 1, a row at 2^-100) and user 2 (sigma^2 = 2^40, rows at 2^-60) have parts that
-    flush if s_k is raised to the last term, which a saturated spare part would do."""
+    flush if s_k is raised to the last term (50 and 70), which a saturated spare part would
+    do."""
     harness = await setup(dut, 24)
     rng = np.random.default_rng(44)
     job = make_job(rng, [2, 1, 3], [1, 1, 2])
@@ -1175,7 +1211,7 @@ async def test_spare_lanes_ignored(dut):
     hv = user_rows(job, hv, 2, 2.0 ** -60)
     assert build()["lanes"] > job.l
     for k in (1, 2):
-        last = (exponent(job.sigma2[k]) + 126) // 2
+        last = last_term(job.sigma2[k])
         assert max(abs(p) for p in user_parts(job, hv, k)) * 2.0 ** -last < WIDE_MIN, k
     patterns = [high << 32 | low for high in SPARE_PARTS for low in SPARE_PARTS[::-1]]
     results = []
@@ -1196,8 +1232,8 @@ async def test_flushed_parts_beside_small_part(dut):
     """Users whose rows hold one small nonzero part in an own layer, every other part a zero
     with a random sign and fraction. h_k must come from that part. With sigma^2 = 2^-100 and the
     part near 2^-40 the row term sets s_k. With sigma^2 = 1 and the part near 2^-100 the noise
-    term sets it, and the part would flush if the zeros raised s_k to the last term. NUMERIC
-    must be clear and every user is held to float64."""
+    term sets it, and the part would flush if the zeros raised s_k to the last term (50).
+    NUMERIC must be clear and every user is held to float64."""
     harness = await setup(dut, 25)
     rng = np.random.default_rng(45)
     for sigma2, level, term in ((2.0 ** -100, 2.0 ** -40, "rows"), (1.0, 2.0 ** -100, "noise")):
@@ -1217,8 +1253,7 @@ async def test_flushed_parts_beside_small_part(dut):
             if term == "rows":
                 assert shift == max(exponent(part.real), exponent(part.imag)) + 4, (k, shift)
             else:
-                last = (exponent(sigma2) + 126) // 2
-                assert abs(part) * 2.0 ** -last < WIDE_MIN, (k, part)
+                assert abs(part) * 2.0 ** -last_term(sigma2) < WIDE_MIN, (k, part)
         harness.flush_rows = {job.row0[k] + q for k in targets for q in range(job.nrx[k])}
         got, _, worst = await one_job(dut, harness, job, hv)
         harness.flush_rows = set()
