@@ -640,12 +640,14 @@ value, scaled or not, leaves the wide range.
   power. Unless the last term sets s_k, every scaled part of HV is below 2^-3 in magnitude and
   every diagonal entry of the scaled R'_k is below 5. The last term sets s_k only when the square
   of the largest part exceeds 2^90 sigma_k^2. No value of step 2 saturates while W_k is below
-  2^125, W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2, and no pivot is
-  replaced. Beyond that, values saturate by the rules above. A pivot of the scaled R'_k that
+  2^125, W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2, sqrt(alpha_k) W_k
+  is below 2^127, alpha_k is below 2^28 where the last term sets s_k, and no pivot is replaced.
+  Beyond that, values saturate by the rules above. A pivot of the scaled R'_k that
   saturates sets NUMERIC (Status word), and its reciprocal square root is +0, as for any
   saturated value. That happens only where the largest diagonal entry of R'_k exceeds
   2^226 sigma_k^2. A single-stream user beyond the range above can also saturate a product that
-  the unit forms for T_k alone, which then sets NUMERIC too and leaves T_k zero.
+  the unit forms for T_k alone, which then sets NUMERIC too and leaves T_k zero. At the bottom of
+  the range, T_k is held as T_k 2^s_k, which flushes where it lies below 2^-126.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
   P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
   P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
