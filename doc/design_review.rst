@@ -563,9 +563,11 @@ review and the reading.
        scaled R'_k is near 2^130, its first pivot saturates and the user's rate and column of V
        are zero, where the unscaled R'_k was held.
      - medium
-     - Not changed. The outcome is flagged by NUMERIC, and the specification states the range
-       (every layer below 2^60 times the noise). Listed in the known issues.
-     - ``test_range_user.test_scaled_pivot_saturates_numeric`` in both builds
+     - s_k follows the largest part of the user's rows as well as the noise, bounded so that the
+       scaled noise stays at or above 2^-126 (Number formats). Here h_k + 4 is about 8 and the
+       last term is floor((e_k + 126) / 2) = 0, so s_k = 0 and R'_k is factored as held, near
+       2^8. A pivot of the scaled R'_k saturates only where R'_k itself lies above the wide range.
+     - to be named
    * - Q2
      - M = 4, one user, sigma^2 = 2^-60, rows near 2^29, a warm start of power 2^-100 and
        P = 2^40. The search ends at mu = 0 with p(0) near 2^-100, so X 2^c lies near 2^-130 and
@@ -612,10 +614,12 @@ review and the reading.
        0's layer on its row 3 at an INR of 2^64. The lone form's product of the last pivot and
        W_k saturates, and T_1 is zero with no flag.
      - medium
-     - NUMERIC is set when that product saturates. Scaling it exactly lengthens the lone form from
-       160 to 174 cycles and the tail past its 250 cycles, so it was not done. Listed in the
-       known issues.
-     - ``test-user`` ``test_lone_user_num_saturates``
+     - s_k follows the largest part of the user's rows (h_1 = 32 here, so s_1 = 36), which keeps
+       every scaled part below 2^-3 and the diagonal of the scaled R'_1 below 5. NUM = p_3 W_1
+       then lies near 2^57 and T_1 is held. NUM can saturate only beyond the range that the
+       specification states (W_k below 2^125 and W_k times the largest diagonal of R'_k below
+       2^250 sigma_k^2), and NUMERIC is set when it does.
+     - to be named
    * - Q9
      - M = 4, K = 2, N = (2, 1), sigma^2 = 2^-80, P = 2^-80, rows of user 0 [2^89, 0, +-1, 0] and a
        warm start near 2^-40. T_0 cancels the strong part common to both rows, so the real
@@ -631,6 +635,95 @@ review and the reading.
      - low
      - The specification's range statement requires that no pivot is replaced.
      - none
+
+Scale from the rows of HV
+-------------------------
+
+Extreme but legal jobs were worked through the rule that takes s_k from user k's rows of HV as
+well as from its noise (interface specification, Number formats), on the user unit's
+microprogram in the bit-exact arithmetic of the wide format. The bullet's properties hold, by
+derivation and on drawn users: the range of the scaled noise, the flush bound of a part, the
+bounds below the last term, s_k >= 0 under it, no saturated value of step 2 within the stated
+range, and the saturated pivot. A value of step 2 can still flush, as U1 shows. A saturated part
+of HV gives s_k from the last term whatever exponent it is read at, because h_k + 4 then exceeds
+floor((e_k + 126) / 2) for every e_k. Rows U1 to U4 are the cases that fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - U1
+     - M = 4, K = 2, N = (1, 2), d = (1, 1), alpha = 1 and sigma^2 = 1 for both users, warm
+       start, I = 1, R = 3, P = 8. H rows 0 to 2 are (0, 0, 2^60, 0), (0, 2^60, 2^60, 0) and
+       (2^60, 0, 2^60, 0), and the warm V has the columns (0, 0, 0.7 2^-60, 0) and (0, 2, 0, 0).
+       User 1's rows of HV hold its own layer at (2^61, 0) and user 0's layer at (0.7, 0.7), so
+       s_1 = 63 from the last term and the scaled noise is 2^-126. Every product of the
+       interfering parts is 0.49 2^-126 and flushes, so the scaled R'_1 is the scaled noise times
+       I, where float64 holds 1.49 times it on the diagonal and 0.49 times it off the diagonal.
+       T_1 is (1, 0) against (0.867, -0.285) in float64, r_1 is 122.0 against 121.59, and the
+       emitted V lies 0.33 ||V_model||_F from the model's (column 1 is (0, 2, 0, 0) against
+       (-0.59, 1.80, 0, 0)), with status OK. With s_k = floor(e_k / 2) the same job gives the
+       float64 results. The loss starts once the square of the largest part exceeds about
+       2^112 sigma_k^2 (scaled noise near 2^-120), because a product of two scaled parts
+       flushes below 2^-126 whatever the scaled noise.
+     - high
+     - Keep the scaled noise at or above 2^-100, with the last term floor((e_k + 100) / 2). A
+       product of two scaled parts then flushes only if it is below 2^-26 sigma_k^2, under the
+       rounding of the noise itself. The last term then sets s_k only when the square of the
+       largest part exceeds 2^92 sigma_k^2, s_k is then at least -13, and the values of step 2
+       stay in range while W_k times the largest diagonal of R'_k is below 2^224 sigma_k^2. A
+       pivot of the scaled R'_k then saturates only beyond that range. The bullet states the
+       product bound.
+     - to be named
+   * - U2
+     - M = 4, K = 1, N = 1, d = 1, alpha = 1024, sigma^2 = 1, H row (1, 1, 1, 1), matched-filter
+       start, P = 2^118, I = 1, R = 3. HV is 2^60, s_0 = 63 from the last term, the scaled noise
+       is 2^-126 and W_0 = 2^120, inside the stated range. The lone form multiplies sqrt(alpha_0)
+       = 32 by the leading row of its solve, 2^123, before the factor 1/sqrt(W_0), and the product
+       saturates while T_0 = 32. T_0 reads as saturation with NUMERIC clear, G and B saturate,
+       and the job ends with SEARCH_FAIL, MU0_INFEASIBLE and START_V, where float64 gives status
+       OK, mu = 0 and WSR_1 = 122880. Within the stated range that row reaches about 2^125.5, so
+       an alpha_k of 2^5 or more can saturate the product. With s_k = floor(e_k / 2) it would
+       stay below 2^126.5.
+     - medium
+     - Fold sqrt(alpha_k) into the late factors of the lone form: multiply p_3 g_3 by
+       sqrt(alpha_k) before it meets rsqrt(NUM), and form rsqrt(NUM) conj(sqrt(alpha_k) x_3) for
+       the last entry and the cross term, so that no product holds sqrt(alpha_k) times a row of
+       the solve. The program then has five instructions fewer, and its own count gives 161
+       cycles for the lone form against 160. The tail after the last HV pass must be measured
+       again.
+     - to be named
+   * - U3
+     - M = 4, K = 1, N = 1, d = 1, alpha = 2^64, sigma^2 = 1, H row (1, 1, 1, 1), matched-filter
+       start, P = 2^94, I = 1. HV is 2^48 and W_0 = 2^96. The lone form forms D_0 as
+       (sqrt(alpha_0) W_0) rsqrt(W_0), and sqrt(alpha_0) W_0 = 2^128 saturates while
+       D_0 = 2^80. Every probe's Y then holds a saturated value, so every probe is infeasible and
+       the job ends with SEARCH_FAIL, NUMERIC clear. alpha = 256 with W_0 = 2^124.5 fails the
+       same way. The product does not depend on s_k.
+     - low
+     - Form D_0 as sqrt(alpha_k) (W_k rsqrt(W_k)), as the group form does. That costs a multiply
+       after rsqrt(W_k), and the program's own count gives 166 cycles for the lone form against
+       160, which the 250-cycle tail may not allow. Otherwise the limit (sqrt(alpha_k) W_k below
+       2^128) is stated in the specification and listed in the known issues.
+     - to be named
+   * - U4
+     - M = 4, K = 1, N = 1, d = 1, alpha = 2^-126, sigma^2 = 2^-40, warm start, P = 1, I = 1,
+       R = 3. H row (2^56, 2^56, 0, 0) and the warm V (32767 2^-140, -32766 2^-140, 0, 0) give
+       HV = 2^-84, so s_0 = -20. T_0 = 2^-107 is held as T_0 2^s_0 = 2^-127 and flushes, G is
+       zero, the layer is absent and V_2 is zero with status OK, where float64 gives G of 2^-51
+       and V_2 of power 2^-25. It needs s_k < 0 and alpha_k below 2^-90, and
+       s_k = floor(e_k / 2) fails the same way.
+     - low
+     - Not changed. The held T_k 2^s_k lies below the wide range, which the bit-for-bit
+       statement excepts, and the case needs a weight below 2^-90. The bullet is to name the held
+       T_k among the values that can leave the range, and the known issues are to list the
+       case.
+     - to be named
 
 Accuracy reference
 ------------------
