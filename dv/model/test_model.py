@@ -559,18 +559,18 @@ SHIFT_CASES = {
     "row term": ([[0.3 + 0.2j]], 1.0, 2),
     "row term at 2^-120": ([[2.0**-62, 0j]], 2.0**-120, -58),
     "row term, largest part imaginary in row 2": ([[0.1, 0.1j], [0.2, -0.75j]], 1.0, 3),
-    "last term": ([[2.0**70]], 1.0, 63),
-    "last term, odd exponent": ([[9.2376, 9.2376j]], bf.wide_value(0x022AAAAB), 1),
-    "last term at the bottom of the range": ([[0.25]], 2.0**-126, 0),
-    "saturated part": ([[np.inf]], 1.0, 63),
-    "part that saturates when held": ([[0.5, -(2.0**130) * 1j]], 1.0, 63),
-    "saturated part, top of the range": ([[-np.inf * 1j]], 1.5 * 2.0**127, 126),
-    "saturated part, bottom of the range": ([[np.inf]], 2.0**-126, 0),
+    "last term": ([[2.0**70]], 1.0, 50),
+    "last term, odd exponent": ([[9.2376, 9.2376j]], bf.wide_value(0x022AAAAB), -12),
+    "last term at the bottom of the range": ([[0.25]], 2.0**-126, -13),
+    "saturated part": ([[np.inf]], 1.0, 50),
+    "part that saturates when held": ([[0.5, -(2.0**130) * 1j]], 1.0, 50),
+    "saturated part, top of the range": ([[-np.inf * 1j]], 1.5 * 2.0**127, 113),
+    "saturated part, bottom of the range": ([[np.inf]], 2.0**-126, -13),
     "noise and row terms equal": ([[2.0**-4]], 1.0, 0),
     "row term one above the noise term": ([[2.0**-3]], 1.0, 1),
-    "row and last terms equal": ([[2.0**59 * 1.99]], 1.0, 63),
-    "row term one above the last term": ([[2.0**60]], 1.0, 63),
-    "row term one below the last term": ([[2.0**58 * 1.5]], 1.0, 62),
+    "row and last terms equal": ([[2.0**46 * 1.99]], 1.0, 50),
+    "row term one above the last term": ([[2.0**47]], 1.0, 50),
+    "row term one below the last term": ([[2.0**45 * 1.5]], 1.0, 49),
     "part that rounds up to 2": ([[2.0 - 2.0**-30]], 1.0, 5),
     "largest part below 2 when held": ([[2.0 - 2.0**-23]], 1.0, 4),
 }
@@ -580,13 +580,13 @@ SHIFT_CASES = {
 def test_user_shift(case):
     rows, sigma2, shift = SHIFT_CASES[case]
     assert um.user_shift(np.array(rows, dtype=np.complex128), sigma2) == shift
-    assert 2.0**-126 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
+    assert 2.0**-100 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
 
 
 # the properties that the rule promises, on rows from flushed to saturated when held
 def test_user_shift_properties():
     rng = np.random.default_rng(41)
-    last_set = 0
+    seen = {"last term": 0, "flushed product": 0, "saturated diagonal": 0}
     for _ in range(4000):
         noise = int(rng.integers(-126, 128))
         sigma2 = float(bf.wide(rng.uniform(1.0, 2.0) * 2.0**noise))
@@ -594,21 +594,38 @@ def test_user_shift_properties():
         rows *= 2.0 ** rng.integers(-150, 150, rows.shape)
         rows[rng.random(rows.shape) < 0.2] = 0.0
         shift = um.user_shift(rows, sigma2)
+        scale = 2.0**-shift
+        scaled_noise = sigma2 * scale**2
 
         real, imag = bf.wide(rows.real), bf.wide(rows.imag)
         parts = np.abs(np.concatenate([real.ravel(), imag.ravel()]))
         parts = parts[parts > 0.0]
-        assert 2.0**-126 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
-        kept = parts[parts**2 >= 2.0**-126 * sigma2]
-        assert np.all(kept * 2.0**-shift >= bf.MIN_NORMAL)
-        if shift < (noise + 126) // 2 or not parts.size or np.max(parts) ** 2 <= 2.0**118 * sigma2:
-            assert np.all(parts * 2.0**-shift < 2.0**-3)
-            diagonal = np.sum(real**2 + imag**2, axis=1) * 2.0 ** (-2 * shift) + sigma2 * 2.0 ** (-2 * shift)
-            assert np.all(diagonal < 5.0)
+        assert 2.0**-100 <= scaled_noise < 4.0
+
+        # products of scaled parts that flush
+        held = parts * scale
+        held = held[(held >= bf.MIN_NORMAL) & (held <= bf.WIDE_MAX)]
+        products = np.outer(held, held)
+        flushed = products[products < bf.MIN_NORMAL]
+        assert np.all(flushed < 2.0**-26 * scaled_noise)
+        seen["flushed product"] += flushed.size > 0
+
+        # the last term sets s_k where the row term lies above it
+        largest = float(np.max(parts)) if parts.size else 0.0
+        last_set = largest > 0.0 and (np.isinf(largest) or um.unbiased_exponent(largest) + 4 > shift)
+        diagonal = np.sum(real**2 + imag**2, axis=1) + sigma2
+        if last_set:
+            assert largest**2 > 2.0**90 * sigma2
+            seen["last term"] += 1
         else:
-            assert shift >= 0
-            last_set += 1
-    assert last_set > 100
+            assert np.all(parts * scale < 2.0**-3)
+            assert np.all(diagonal * scale**2 < 5.0)
+
+        # a saturated diagonal of the scaled R'_k, the bound on any pivot of it
+        if np.max(diagonal) * scale**2 > bf.WIDE_MAX:
+            assert np.max(diagonal) > 2.0**226 * sigma2
+            seen["saturated diagonal"] += 1
+    assert min(seen.values()) > 100, seen
 
 
 # user 0 of two receives user 1's two layers near 2^(expo + 8) against its noise power
@@ -621,12 +638,12 @@ def strong_interference_job(noise, expo=0):
                   rounds=3)
 
 
-# With the noise at 2^-120 the last term sets s_0 = 3, and at 2^-100 the row term sets s_0 = 12.
+# With the noise at 2^-90 the last term sets s_0 = 5, and at 2^-70 the row term sets s_0 = 12.
 # The scaled R'_0 stays in range either way, and a noise power this far below the interference
 # leaves every rate as it is.
 def test_strong_interference_held_in_range():
-    runs = [model_of(strong_interference_job(noise)) for noise in (2.0**-120, 2.0**-100)]
-    assert [res.iterations[0].factors.shifts[0] for res in runs] == [3, 12]
+    runs = [model_of(strong_interference_job(noise)) for noise in (2.0**-90, 2.0**-70)]
+    assert [res.iterations[0].factors.shifts[0] for res in runs] == [5, 12]
     for res in runs:
         assert res.status == 0 and res.n == 2
         for it in res.iterations:
@@ -636,22 +653,26 @@ def test_strong_interference_held_in_range():
     assert runs[0].wsr_all == runs[1].wsr_all and np.array_equal(runs[0].v, runs[1].v)
 
 
-# With the rows raised by 2^58 R'_0 itself lies above the wide range. At the smallest noise power
-# s_0 = 0, so the pivots of the scaled R'_0 saturate, their reciprocal square roots are zero, so
-# Z_0 = 0, the rate is exactly zero and layer 0 is absent (in iteration 2 because its column of
-# V_2 is zero).
-def test_saturated_scaled_pivot_sets_numeric():
-    job = strong_interference_job(2.0**-126, 58)
+# At the smallest noise power the last term sets s_0 = -13, so the pivots of the scaled R'_0
+# saturate once its diagonal passes 2^226 sigma_0^2 = 2^100. With the rows raised by 2^58 R'_0
+# itself lies above the wide range, and with 2^46 it lies near 2^108, inside it. The reciprocal
+# square roots of the saturated pivots are zero, so Z_0 = 0, the rate is exactly zero and layer 0
+# is absent (in iteration 2 because its column of V_2 is zero).
+@pytest.mark.parametrize("expo", [58, 46])
+def test_saturated_scaled_pivot_sets_numeric(expo):
+    job = strong_interference_job(2.0**-126, expo)
     res = model_of(job)
     assert res.status == um.BIT_NUMERIC and res.n == 2
     for it in res.iterations:
         fac = it.factors
         assert it.numeric and fac.rates[0] == 0.0 and fac.rates[1] > 1.0
-        assert fac.shifts[0] == 0 and fac.shifts[1] > 63
+        assert fac.shifts[0] == -13 and fac.shifts[1] > 50
         assert not np.any(fac.z[0]) and not np.any(fac.g[0]) and fac.b[0, 0] == 0.0
         assert np.any(np.isinf(np.diag(fac.low[0])))
     interference = job.h[:2] @ res.v_history[0][:, 1:]
-    assert np.max(np.abs(interference)) ** 2 > bf.WIDE_MAX
+    diagonal = float(np.max(np.sum(np.abs(interference) ** 2, axis=1)))
+    assert diagonal > 2.0**226 * job.sigma2[0]
+    assert (diagonal > bf.WIDE_MAX) == (expo == 58)
     assert not np.any(res.v[:, 0])
 
 
