@@ -134,7 +134,7 @@ def numeric_job(tag, base):
 # The job of numeric_job before the user unit scaled its rows. User 0 has two rows and sees only
 # the interference of user 1's layer, which lands on its first row as (1 + j) 0.99 2^-63. Each
 # squared part of that flushed to zero in the unscaled R'_0, which made its second pivot negative.
-# Held times 2^12, with the noise as 2^-102, nothing flushes and the second pivot is near a third
+# Held times 2^13, with the noise as 2^-100, nothing flushes and the second pivot is near a third
 # of R'[1, 1].
 def flushed_square_job(tag, base):
     m = 4

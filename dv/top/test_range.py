@@ -13,8 +13,10 @@ STRICT_ALL = um.BIT_NUMERIC | um.BIT_MU0_INFEASIBLE | um.BIT_SEARCH_FAIL
 USERS = [(2, 1), (1, 1)]
 
 # The float64 model stands for the block only while the values that the block holds in the wide
-# format stay inside its range. Parts of X far below its largest part may flush.
+# format stay inside its range. Parts of X far below its largest part may flush, and so may a
+# product of user k's scaled parts of HV that lies below 2^-26 of the scaled noise power.
 HELD_CEILING = 2.0**126
+FLUSH_BOUND = 2.0**-26
 
 
 def report(failures):
@@ -39,10 +41,35 @@ def largest_part(x):
     return float(np.max(parts)) if parts.size else 0.0
 
 
-# smallest nonzero and largest part of HV, of each user's rows of HV and R'_k as the user unit holds
-# them, of G, B and of X as the solver holds it, over every iteration of the model's run
-def held_values(job, expected):
+# R'_k of every user on V, in float64
+def r_primes(job, v):
+    rows, layers = um.user_slices(job.users)
+    hv = job.h @ v
+    found = []
+    for rk, lk, sigma2 in zip(rows, layers, job.sigma2):
+        interference = hv[rk, :].copy()
+        interference[:, lk] = 0.0
+        found.append(interference @ interference.conj().T + sigma2 * np.eye(interference.shape[0]))
+    return found
+
+
+# Largest product of user k's scaled parts of HV that the wide format loses, over the scaled noise
+# power. A scaled part that flushes loses its product with every part, its own included.
+def flushed_product(rows, sigma2, shift):
+    scaled = parts_of(rows) * 2.0**-shift
+    scaled = scaled[scaled > 0.0]
+    products = np.outer(scaled, scaled)
+    flushed = scaled < bf.MIN_NORMAL
+    lost = (products < bf.MIN_NORMAL) | flushed[:, None] | flushed[None, :]
+    return float(np.max(products[lost], initial=0.0)) / (sigma2 * 2.0 ** (-2 * shift))
+
+
+# Smallest nonzero and largest part of HV, of each user's rows of HV and R'_k as the user unit
+# holds them, of G, B and of X as the solver holds it, over every iteration of the model's run,
+# and the largest flushed product of scaled parts of HV against the scaled noise power
+def held_values(job, expected, unscaled_hv=True, scaled_r=True):
     found = {}
+    flushed = 0.0
 
     def note(name, x):
         parts = parts_of(x)
@@ -56,26 +83,36 @@ def held_values(job, expected):
     for v, it in zip(expected.v_history, expected.iterations):
         fac = it.factors
         hv = job.h @ v
-        note("HV", hv)
-        for rk, sigma2, low in zip(rows, job.sigma2, fac.low):
+        if unscaled_hv:
+            note("HV", hv)
+        for rk, sigma2, r_prime in zip(rows, job.sigma2, r_primes(job, v)):
             shift = um.user_shift(hv[rk, :], sigma2)
             note("HV 2^-s", hv[rk, :] * 2.0**-shift)
-            note("R' 2^-2s", (low @ low.conj().T) * 2.0 ** (-2 * shift))
+            flushed = max(flushed, flushed_product(hv[rk, :], sigma2, shift))
+            if scaled_r:
+                note("R' 2^-2s", r_prime * 2.0 ** (-2 * shift))
         note("G", fac.g)
         note("B", fac.b)
         for probe in it.search.probes:
             if probe.x is not None:
                 note("X 2^c", probe.x * solver)
-    return found
+    return found, flushed
 
 
-def check_held(bench, job, expected, skip=()):
-    for name, (low, high) in held_values(job, expected).items():
+# Scaled parts of HV and entries of the scaled R'_k may lie below 2^-126. A part is held to the
+# bound on flushed products instead, and an entry of R'_k that flushes is far below its diagonal,
+# which holds the scaled noise.
+def check_held(bench, job, expected, skip=(), unscaled_hv=True, scaled_r=True):
+    found, flushed = held_values(job, expected, unscaled_hv, scaled_r)
+    for name, (low, high) in found.items():
         if name in skip:
             continue
         bench.log.info("parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
-        inside = high < HELD_CEILING and (name.startswith("X") or low >= bf.MIN_NORMAL)
-        assert inside, f"{name} of the model's run leaves the wide range"
+        floor = name in ("X 2^c", "HV 2^-s", "R' 2^-2s") or low >= bf.MIN_NORMAL
+        assert high < HELD_CEILING and floor, f"{name} of the model's run leaves the wide range"
+    if flushed > 0.0:
+        bench.log.info("largest flushed product of scaled parts of HV 2^%.1f of the scaled noise", np.log2(flushed))
+    assert flushed < FLUSH_BOUND, "a flushed product of scaled parts of HV reaches 2^-26 of the scaled noise"
 
 
 def start_power(job):

@@ -8,7 +8,7 @@ import bf
 import ust_job as uj
 import ust_model as um
 from ust_bench import Bench
-from test_range import (HELD_CEILING, STRICT_ALL, USERS, high_channel_job, largest_part, parts_of, report,
+from test_range import (STRICT_ALL, USERS, check_held, high_channel_job, largest_part, r_primes, report,
                         run_checked, start_power, tag_of, wide)
 
 
@@ -21,18 +21,6 @@ def part_channel(rng, exponents, m):
     return h
 
 
-# R'_k of every user on V, in float64
-def r_primes(job, v):
-    rows, layers = um.user_slices(job.users)
-    hv = job.h @ v
-    found = []
-    for rk, lk, sigma2 in zip(rows, layers, job.sigma2):
-        interference = hv[rk, :].copy()
-        interference[:, lk] = 0.0
-        found.append(interference @ interference.conj().T + sigma2 * np.eye(interference.shape[0]))
-    return found
-
-
 # largest entry of the unscaled R'_k over every user and iteration of the model's run
 def largest_r_prime(job, expected):
     return max(float(np.max(np.abs(r))) for v in expected.v_history[: len(expected.iterations)]
@@ -41,43 +29,6 @@ def largest_r_prime(job, expected):
 
 def rate_of(job, v):
     return um.sum_rate(job.h, v, job.users, np.array(job.alpha), np.array(job.sigma2))
-
-
-# The block holds user k's rows of HV and R'_k scaled by 2^-s_k and 2^-2s_k, and Y and X by 2^c,
-# so these are the values that must lie in the wide range for the float64 model to stand for it.
-def held_values(job, expected, scaled_r=True):
-    found = {}
-
-    def note(name, x):
-        parts = parts_of(x)
-        parts = parts[parts > 0.0]
-        if parts.size:
-            low, high = found.get(name, (np.inf, 0.0))
-            found[name] = (min(low, float(np.min(parts))), max(high, float(np.max(parts))))
-
-    rows, _ = um.user_slices(job.users)
-    solver = 2.0 ** um.budget_shift(job.power)
-    for v, it in zip(expected.v_history, expected.iterations):
-        fac = it.factors
-        hv = job.h @ v
-        for rk, sigma2, r_prime in zip(rows, job.sigma2, r_primes(job, v)):
-            shift = um.user_shift(hv[rk, :], sigma2)
-            note("HV 2^-s", hv[rk, :] * 2.0**-shift)
-            if scaled_r:
-                note("R' 2^-2s", r_prime * 2.0 ** (-2 * shift))
-        note("G", fac.g)
-        note("B", fac.b)
-        for probe in it.search.probes:
-            if probe.x is not None:
-                note("X 2^c", probe.x * solver)
-    return found
-
-
-def check_held(bench, job, expected, scaled_r=True):
-    for name, (low, high) in held_values(job, expected, scaled_r).items():
-        bench.log.info("parts of %s from 2^%.1f to 2^%.1f", name, np.log2(low), np.log2(high))
-        inside = high < HELD_CEILING and (name.startswith("X") or low >= bf.MIN_NORMAL)
-        assert inside, f"{name} of the model's run leaves the wide range"
 
 
 def log_job(bench, job, exp):
@@ -111,7 +62,7 @@ async def test_lone_user_noise_times_weight_above_range(dut):
         bench.log.info("    sigma_1^2 W_1 up to 2^%.2f", np.log2(lone))
         assert largest_r_prime(job, exp) < 2.0**127 and lone > bf.WIDE_MAX
         assert exp.status == 0 and exp.n == 2 and exp.emit == 3 and exp.mu == 0.0
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected))
     bench.assert_clean()
 
@@ -137,7 +88,7 @@ async def test_four_row_user_square_above_range(dut):
         bench.log.info("    |x_3| of V_1 2^%.2f", np.log2(row))
         assert row > 2.0**64 and largest_r_prime(job, exp) < 2.0**127
         assert exp.status == 0 and exp.n == 2 and exp.emit == 3 and exp.mu == 0.0
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected))
     bench.assert_clean()
 
@@ -161,7 +112,7 @@ async def test_interference_above_range(dut):
         log_job(bench, job, exp)
         assert largest_r_prime(job, exp) > bf.WIDE_MAX
         assert exp.code == um.ST_OK and exp.n == 2 and exp.mu > 0.0 and min(exp.wsr_all) > 1.0
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected))
     bench.assert_clean()
 
@@ -211,7 +162,7 @@ async def test_high_channel_seeds(dut):
                        np.log2(job.sigma2[0]), np.log2(weighted), np.log2(signal))
         assert all(bf.signed_byte(b) == 62 for b in bf.matrix_image(job.h)[:3])
         assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     failures += await run_checked(bench, jobs, expected)
 
     # uniform parts from 0.85 to 1 of 2^62, 5 dB
@@ -223,7 +174,7 @@ async def test_high_channel_seeds(dut):
         bench.log.info("    start power 2^%.2f, sigma_k^2 W_k up to 2^%.2f, |x|^2 up to 2^%.2f",
                        np.log2(start_power(job)), np.log2(weighted), np.log2(signal))
         assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     failures += await run_checked(bench, jobs, expected)
 
     report(failures)
@@ -234,7 +185,7 @@ async def test_high_channel_seeds(dut):
 
 # User 0 receives user 1's two layers near 2^16 against a noise power of 2^-120, so R'_0 2^120
 # lies far above the wide range while the unscaled R'_0 stays in range and far from singular. With
-# rows at 2^66 and the smallest noise power R'_0 itself lies above the wide range instead.
+# the smallest noise power and rows at 2^54 or 2^66, R'_0 lies above 2^226 sigma_0^2.
 def saturating_job(users, tag, base, expo=8, noise=2.0**-120):
     rng = np.random.default_rng(0)
     h = part_channel(rng, [expo] * sum(n for n, _ in users), 6)
@@ -259,7 +210,7 @@ def shift_terms(job, v, k):
     part = largest_part(bf.wide(hv_rows))
     noise = um.unbiased_exponent(job.sigma2[k])
     row = um.unbiased_exponent(part) + 4 if part > 0.0 else None
-    return part, noise // 2, row, (noise + 126) // 2, um.user_shift(hv_rows, job.sigma2[k])
+    return part, noise // 2, row, (noise + 100) // 2, um.user_shift(hv_rows, job.sigma2[k])
 
 
 def log_shifts(bench, job, v):
@@ -269,10 +220,10 @@ def log_shifts(bench, job, v):
                        np.log2(part), np.log2(part**2 / sigma2), first, row, last, shift)
 
 
-# the square of the largest part lies above 2^118 sigma_k^2 and the last term sets s_k
+# the square of the largest part lies above 2^90 sigma_k^2 and the last term sets s_k
 def last_term_sets(job, v, k):
     part, first, row, last, shift = shift_terms(job, v, k)
-    return part**2 > 2.0**118 * job.sigma2[k] and row > last >= 0 and shift == last
+    return part**2 > 2.0**90 * job.sigma2[k] and row > last and shift == last
 
 
 @cocotb.test()
@@ -290,32 +241,35 @@ async def test_strong_interference_in_scaled_range(dut):
         assert last_term_sets(job, exp.v_history[0], 0)
         assert exp.status == 0 and exp.n == 2
         assert all(it.factors.rates[0] > 0.25 for it in exp.iterations)
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
 
 
-# User 0's R'_0 lies above the largest wide value and its noise power is 2^-126, so s_0 = 0 and the
-# pivots of the scaled R'_0 saturate. Their reciprocal square roots are zero, Z_0 = 0, the rate is
-# exactly zero, the layer is absent and its column of V is zero.
+# User 0's noise power is 2^-126, so the last term sets s_0 = -13 and the pivots of the scaled R'_0
+# saturate, R'_0 lying near 2^109 with rows at 2^54 and above the largest wide value with rows at
+# 2^66. Their reciprocal square roots are zero, Z_0 = 0, the rate is exactly zero, the layer is
+# absent and its column of V is zero.
 @cocotb.test()
 async def test_scaled_pivot_saturates_numeric(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    user_sets = ([(1, 1), (2, 2)], [(2, 1), (2, 2)])
-    jobs = [saturating_job(users, tag_of(bench, 13), bench.slot(), 66, 2.0**-126) for users in user_sets]
+    cases = [(users, expo) for expo in (54, 66) for users in ([(1, 1), (2, 2)], [(2, 1), (2, 2)])]
+    jobs = [saturating_job(users, tag_of(bench, 13), bench.slot(), expo, 2.0**-126) for users, expo in cases]
     expected = [bench.load(job) for job in jobs]
-    for job, exp in zip(jobs, expected):
+    for (_, expo), job, exp in zip(cases, jobs, expected):
         log_job(bench, job, exp)
         log_shifts(bench, job, exp.v_history[0])
         first = exp.iterations[0].factors
         r_prime = r_primes(job, exp.v_history[0])[0]
-        assert float(np.max(np.real(np.diag(r_prime)))) > bf.WIDE_MAX and first.shifts[0] == 0
+        diagonal = float(np.max(np.real(np.diag(r_prime))))
+        assert diagonal > 2.0**226 * job.sigma2[0] and (diagonal > bf.WIDE_MAX) == (expo == 66)
+        assert first.shifts[0] == -13
         assert np.all(np.isinf(np.diag(first.low[0])))
         assert exp.status == um.BIT_NUMERIC and exp.n == 2
         assert all(it.factors.rates[0] == 0.0 and it.factors.b[0, 0] == 0.0 for it in exp.iterations)
         assert not np.any(exp.v[:, 0])
-        check_held(bench, job, exp, scaled_r=False)
+        check_held(bench, job, exp, unscaled_hv=False, scaled_r=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
 
@@ -354,7 +308,56 @@ async def test_fixed_two_user_job(dut):
     assert exp.status == 0 and exp.n == 1 and exp.emit == 2
     assert abs(exp.wsr_all[0] - np.log2(10.0)) < 1e-4 and abs(exp.mu - 1.2275) < 1e-4
     assert abs(um.power(exp.v) - 1.0) < 2.0**-10
-    check_held(bench, job, exp)
+    check_held(bench, job, exp, unscaled_hv=False)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# interference near the noise beside a layer far above it
+
+# M = 4, K = 2, N = (1, 2), d = (1, 1), alpha = 1, sigma^2 = 1, a warm start, I = 1, R = 3 and P = 8.
+# User 1 receives its own layer at 2^61 on its first row and user 0's layer near 0.7 on both rows,
+# so the last term sets s_1 = 50 and the interference is held near 0.7 2^-50 beside a scaled noise
+# power of 2^-100. The part 0.7 2^-60 of the warm V is written as 11469 2^-74, the nearest value
+# that the block-floating format holds.
+def near_noise_job(tag, base):
+    h = np.zeros((3, 4), dtype=np.complex128)
+    h[0, 2] = h[1, 1] = h[1, 2] = h[2, 0] = h[2, 2] = 2.0**60
+    v = np.zeros((4, 2), dtype=np.complex128)
+    v[2, 0] = 11469 * 2.0**-74
+    v[1, 1] = 2.0
+    assert np.array_equal(bf.image_matrix(bf.matrix_image(h), 3, 4), h)
+    assert np.array_equal(bf.image_matrix(bf.matrix_image(v.T), 2, 4).T, v)
+    return uj.Job(m=4, users=[(1, 1), (2, 1)], alpha=[1.0, 1.0], sigma2=[1.0, 1.0], power=8.0, h=h, iters=1,
+                  rounds=3, warm=True, v_warm=v, tag=tag, base=base)
+
+
+# T_k of a single-stream user on the warm V, sqrt(alpha_k) x^H / sqrt(1 + h^H x) with x = R'_k^-1 h
+# for its own column h of HV
+def closed_form_t(job, k):
+    rows, layers = um.user_slices(job.users)
+    own = (job.h[rows[k]] @ job.v_warm)[:, layers[k]]
+    x = np.linalg.solve(r_primes(job, job.v_warm)[k], own)
+    return np.sqrt(job.alpha[k]) * x.conj().T / np.sqrt(1.0 + float(np.real(np.vdot(own, x))))
+
+
+@cocotb.test()
+async def test_interference_near_noise_beside_strong_layer(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = near_noise_job(tag_of(bench, 19), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, job.v_warm)
+    fac = exp.iterations[0].factors
+    want = closed_form_t(job, 1)
+    bench.log.info("    T_1 %s, closed form %s", np.round(fac.t[1], 6), np.round(want, 6))
+    received = np.abs(job.h[1:3] @ job.v_warm[:, 0]) ** 2 / job.sigma2[1]
+    assert np.array_equal(exp.v_history[0], job.v_warm) and np.all((received > 0.25) & (received < 1.0))
+    assert last_term_sets(job, job.v_warm, 1) and fac.shifts[1] == 50
+    assert np.linalg.norm(fac.t[1] - want) < 2.0**-40 * np.linalg.norm(want)
+    assert exp.status == 0 and exp.n == 1 and exp.emit == 2
+    check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
@@ -402,7 +405,7 @@ async def test_noise_far_below_interference(dut):
         assert all(abs(np.log2(ratio) - 129.0) < 2.0**-20 for ratio in ratios)
         assert all(last_term_sets(job, start, k) for k in range(len(job.users)))
         assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
 
@@ -450,7 +453,7 @@ async def test_row_without_interference(dut):
         assert float(np.real(low[1, 1])) ** 2 == pytest.approx(job.sigma2[0], rel=1e-12)
         assert last_term_sets(job, exp.v_history[0], 0)
         assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
 
@@ -459,10 +462,10 @@ async def test_row_without_interference(dut):
 
 # User 0 has one row, whose largest part's square lies 2^ratio above its noise, and receives user
 # 1's two layers. User 1 has two rows at 10 dB. The channel is raised with the ratio, so that the
-# noise stays in range, and R'_0 reaches 2^119 at the largest ratio. User 0's noise lies below half
-# an ulp of every sum it enters, and the jobs of a seed differ otherwise by powers of two only, so
+# noise stays in range, and R'_0 reaches 2^119 at the largest ratio, where W_0 times its diagonal
+# stays below 2^224 sigma_0^2. User 0's noise lies below half an ulp of every sum it enters, and the jobs of a seed differ otherwise by powers of two only, so
 # the block must write the same record and V for each ratio.
-CLAMP_RATIOS = ((121.0, 0), (160.0, 20), (200.0, 40), (240.0, 60))
+CLAMP_RATIOS = ((95.0, 0), (135.0, 20), (175.0, 40), (215.0, 60))
 
 
 def clamped_job(seed, ratio, expo, tag, base):
@@ -476,6 +479,15 @@ def clamped_job(seed, ratio, expo, tag, base):
                   base=base)
 
 
+# largest W_k times the largest diagonal entry of R'_k over the model's run, in units of sigma_k^2
+def weighted_diagonal(job, expected, k):
+    found = 0.0
+    for v, it in zip(expected.v_history, expected.iterations):
+        diagonal = float(np.max(np.real(np.diag(r_primes(job, v)[k]))))
+        found = max(found, float(np.max(np.abs(it.factors.w[k]))) * diagonal / job.sigma2[k])
+    return found
+
+
 @cocotb.test()
 async def test_last_term_sets_shift(dut):
     bench = await Bench.create(dut)
@@ -486,10 +498,12 @@ async def test_last_term_sets_shift(dut):
     for job, exp in zip(jobs, expected):
         log_job(bench, job, exp)
         log_shifts(bench, job, exp.v_history[0])
+        weighted = weighted_diagonal(job, exp, 0)
+        bench.log.info("    W_0 times the largest diagonal of R'_0 up to 2^%.2f sigma_0^2", np.log2(weighted))
         assert last_term_sets(job, exp.v_history[0], 0)
-        assert largest_r_prime(job, exp) < 2.0**120
+        assert largest_r_prime(job, exp) < 2.0**120 and weighted < 2.0**224
         assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     failures = await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs))
 
     # the block's record and V of each seed at every ratio, against those at the first
@@ -555,6 +569,6 @@ async def test_lone_form_snr_and_inr_of_2_64(dut):
         assert products[0][0] > bf.WIDE_MAX
         assert all(held < 2.0**-60 * bf.WIDE_MAX and weight < 2.0**125 for _, held, weight in products)
         assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp)
+        check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
