@@ -124,13 +124,21 @@ saturation of the product that the user unit forms for a single-stream user's T_
 stays in range as the unit holds it. ``test_user_shift`` pins s_k on chosen rows: zero rows, parts
 that flush, each of the three terms setting it, saturated parts, a part that rounds up to a power of
 two when held, and each pair of terms tied and one apart. ``test_user_shift_properties`` checks on
-4000 drawn rows from flushed to saturated that the scaled noise lies in [2^-126, 4) and that no part
-whose square is at least 2^-126 sigma_k^2 flushes when scaled. Unless the last term sets s_k with
-the largest square above 2^118 sigma_k^2, the scaled parts must lie below 2^-3 and the scaled
-diagonal below 5, and otherwise s_k must be at least zero.
-``test_strong_interference_held_in_range`` (interference near 2^16 against noise of 2^-120 and
-2^-100, s_0 set by the last and by the row term) and ``test_saturated_scaled_pivot_sets_numeric``
-(R'_0 itself above the wide range, s_0 = 0) pin the saturation rule.
+4000 drawn rows from flushed to saturated that the scaled noise lies in [2^-100, 4) and that every
+product of held scaled parts that flushes lies below 2^-26 of it. Where the last term sets s_k the
+largest square must lie above 2^90 sigma_k^2, and elsewhere the scaled parts must lie below 2^-3
+and the scaled diagonal below 5. A scaled diagonal above the largest wide value must come from a
+diagonal of R'_k above 2^226 sigma_k^2. ``test_strong_interference_held_in_range`` (interference
+near 2^16 against noise of 2^-90 and 2^-70, s_0 set by the last and by the row term) and
+``test_saturated_scaled_pivot_sets_numeric`` (noise of 2^-126, so s_0 = -13, with R'_0 itself
+above the wide range and with R'_0 near 2^108 inside it) pin the saturation rule.
+
+The top-level range tests first check on the model's run that the values the block holds lie
+inside the wide range, so that the float64 model stands for the block. A scaled part of HV may lie
+below 2^-126 only where every product it forms with the user's scaled parts, itself included, lies
+below 2^-26 of the scaled noise power, and every product of scaled parts that flushes must lie
+below that bound too. Entries of the scaled R'_k have no lower limit, since one that flushes lies
+far below the scaled noise on its diagonal.
 
 The model applies the saturation rule of the search to the elements of Y and X times 2^c and to
 ||Y||_F^2, ||X||_F^2 and p times 2^2c, as the solver holds them, and it forms the updated V as 2^c
@@ -767,12 +775,12 @@ Algorithm
        and with every reciprocal square root within 2 ulp. A second job, whose squares flushed
        before the rows were scaled, completes without ``NUMERIC``.)
      - ``numeric_flag``, ``top_numeric``, ``top_numeric_job``
-   * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: R'_0 itself
-       above the largest wide value (two interfering layers near 2^66 against a noise power of
-       2^-126, so s_0 = 0). The user's rate is exactly zero, its layer is absent and its column
-       of V is zero.
+   * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: two interfering
+       layers near 2^54 and near 2^66 against a noise power of 2^-126, so s_0 = -13 and R'_0 lies
+       above 2^226 sigma_0^2 (near 2^109, inside the wide range, and near 2^133, above it). The
+       user's rate is exactly zero, its layer is absent and its column of V is zero.
      - ``test_range_user.test_scaled_pivot_saturates_numeric`` (a user of one row and one of two
-       rows, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
+       rows at each level, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
      - not measured
    * - interference 2^126 or more above the noise with R'_k in range: a noise power of 2^-120
        against two interfering layers near 2^16, so R'_k 2^120 would lie above the wide range
@@ -787,6 +795,15 @@ Algorithm
        model, V against the model
      - ``test_range_user.test_fixed_two_user_job``
      - not measured
+   * - interference near the noise beside a layer far above it (M = 4, K = 2, N = (1, 2),
+       d = (1, 1), alpha = 1, sigma^2 = 1, a warm start, I = 1, R = 3, P = 8, H rows
+       (0, 0, 2^60, 0), (0, 2^60, 2^60, 0) and (2^60, 0, 2^60, 0), warm V columns
+       (0, 0, 11469 2^-74, 0) and (0, 2, 0, 0)). User 1 receives its own layer at 2^61 and user
+       0's near 0.7, so the last term sets s_1 = 50 and the interference is held near
+       0.7 2^-50. The model's T_1 must equal the closed form from the unscaled R'_1, with
+       status 0, and the emitted V is compared with the model's.
+     - ``test_range_user.test_interference_near_noise_beside_strong_layer``
+     - not measured
    * - two and three single-row users drawn at 10 to 20 dB of P = 2^16 (M from 4 to 8), each
        noise power then lowered to 2^-129 of the interference that the user receives at the
        start, so the last term sets every s_k, with status 0 and n = 2
@@ -798,11 +815,12 @@ Algorithm
        with status 0 and n = 2
      - ``test_range_user.test_row_without_interference`` (seeds 0 to 2)
      - not measured
-   * - a single-row user whose largest part's square lies 2^121, 2^160, 2^200 and 2^240 above
-       its noise, beside a two-stream user at 10 dB, so the last term sets s_0 and the scaled
-       rows and R'_0 reach about 2^58 and 2^115. The jobs of a seed differ only by powers of two and by a
-       noise power below half an ulp of every sum it enters, so the block must write the same
-       record and V at every ratio.
+   * - a single-row user whose largest part's square lies 2^95, 2^135, 2^175 and 2^215 above its
+       noise, beside a two-stream user at 10 dB, so the last term sets s_0 and the scaled rows and
+       R'_0 reach about 2^58 and 2^115, with W_0 times the largest diagonal of R'_0 up to
+       2^215.6 sigma_0^2. The jobs of a seed differ only by powers of two and by a noise power
+       below half an ulp of every sum it enters, so the block must write the same record and V at
+       every ratio.
      - ``test_range_user.test_last_term_sets_shift`` (seeds 0 and 1)
      - not measured
    * - the lone single-stream form at an SNR and an INR of 2^64 at the top level (K = 2,
