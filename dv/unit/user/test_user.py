@@ -931,6 +931,177 @@ async def test_lone_user_num_saturates(dut):
                   f"by the {term} term, W_1 {weight:.4g}")
 
 
+# alpha_k from 2^-20 to 2^27 and W_k from 2^60 to just under 2^125
+LONE_ALPHAS = (2.0 ** -20, 0.37, 1.0, 1024.0, 2.0 ** 20, 2.0 ** 27)
+LONE_WEIGHTS = (2.0 ** 60, 2.0 ** 92, 2.0 ** 110, 2.0 ** 120)
+LONE_SIGMA2 = (1.0, 2.0 ** -60, 2.0 ** 40, 2.0 ** -110)
+
+
+def lone_weights(alpha):
+    """The weights of LONE_WEIGHTS with sqrt(alpha) W below 2^126, and the largest W that keeps
+    sqrt(alpha) W below 2^127 and W below 2^125, less 2^-10 of it."""
+    root = math.sqrt(alpha)
+    top = min(2.0 ** 125, 2.0 ** 127 / root) * (1 - 2.0 ** -10)
+    return [weight for weight in LONE_WEIGHTS if root * weight < 2.0 ** 126] + [top]
+
+
+def lone_placed(place, nrx, alpha, sigma2):
+    """A job in which the single-stream user under test should run alone on a core: the only
+    user, the second of two, or the last of five. Returns the job and that user's index."""
+    if place == 0:
+        return Job([nrx], [1], [alpha], [sigma2]), 0
+    if place == 1:
+        return Job([3, nrx], [2, 1], [1.3, alpha], [0.05, sigma2]), 1
+    return Job([2, 3, 1, 4, nrx], [2, 1, 1, 2, 1], [1.3, 0.7, 1.1, 0.9, alpha],
+               [0.05] * 4 + [sigma2]), 4
+
+
+def lone_weight_hv(rng, job, k, weight, inr):
+    """Unit-power HV with user k's rows replaced: every other layer at inr sigma_k^2 and its own
+    layer scaled so that W_k lands at weight."""
+    hv, _ = random_hv(rng, job)
+    rows = slice(job.row0[k], job.row0[k] + job.nrx[k])
+    own = job.layer0[k]
+    phases = np.exp(2j * math.pi * rng.random((job.nrx[k], job.l)))
+    hv[rows, :] = math.sqrt(inr * job.sigma2[k]) * phases
+    hv[rows, own] = (rng.standard_normal(job.nrx[k]) + 1j * rng.standard_normal(job.nrx[k]))
+    low = np.linalg.cholesky(interference(job, hv, k))
+    gain = np.sum(np.abs(np.linalg.solve(low, hv[rows, own])) ** 2)
+    hv[rows, own] *= math.sqrt((weight - 1) / gain)
+    return round_hv(hv)
+
+
+def lone_premises(job, hv, k, ref):
+    """The conditions of the interface specification under which no value of step 2 saturates,
+    checked on the float64 values of user k, and T_k 2^s_k above the flush level. Returns W_k,
+    s_k and the term that sets it."""
+    weight = ref[k]["w"][0, 0].real
+    alpha, sigma2 = job.alpha[k], job.sigma2[k]
+    r_mat = interference(job, hv, k)
+    peak = np.max(np.diag(r_mat).real)
+    pivots = np.diag(np.linalg.cholesky(r_mat)).real ** 2
+    shift, term = row_scale(job, hv, k)
+    assert weight < 2.0 ** 125, f"W_k {weight:.4g}"
+    assert weight * peak < 2.0 ** 224 * sigma2, f"W_k R'_k up to {weight * peak / sigma2:.3g}"
+    root = math.sqrt(alpha)
+    assert root * weight < 2.0 ** 127, f"sqrt(alpha) W_k {root * weight:.4g}"
+    assert term != "last" or alpha < 2.0 ** 28, f"alpha {alpha:.4g} with the last term"
+    assert np.all(pivots > 2.0 ** -16 * np.diag(r_mat).real), f"pivots {pivots} near cancellation"
+    assert np.linalg.norm(ref[k]["t"]) * 2.0 ** shift > 2.0 ** -100, "T_k 2^s_k near the flush"
+    return weight, shift, term
+
+
+async def lone_weight_case(dut, harness, job, hv, k, label):
+    """One iteration, with user k held to float64 in the lone form. Returns the misses, the
+    (core, bank) it ran on and the term that set s_k."""
+    ref, wsr = user_reference(job, hv)
+    weight, shift, term = lone_premises(job, hv, k, ref)
+    job.drive(dut)
+    got = await run_iteration(dut, harness, job, hv, 1)
+    misses = []
+    if not solo(job, got["where"], k):
+        misses.append(f"user {k} ran at {got['where'][k]}, not alone")
+    if got["numeric"]:
+        misses.append("NUMERIC set")
+    for user in range(job.k):
+        if not rate_ok(got["rates"][user], ref[user]["rate"]):
+            misses.append(f"user {user} rate {got['rates'][user]!r}, not {ref[user]['rate']!r}")
+    if not rate_ok(wf(got["wsr"]), wsr, sum(job.alpha)):
+        misses.append(f"WSR {wf(got['wsr'])!r}, not {wsr!r}")
+    try:
+        await check_factors(dut, job, ref)
+    except AssertionError as error:
+        misses.append(str(error).splitlines()[0])
+    dut._log.info(f"{label}: W {math.log2(weight):.2f} (log2), s_k {shift} by the {term} term, "
+                  f"at {got['where'][k][:2]}, {len(misses)} misses")
+    return [f"{label}: {miss}" for miss in misses], got["where"][k][:2], term
+
+
+@cocotb.test()
+async def test_lone_user_large_weight(dut):
+    """The lone single-stream form with alpha_k from 2^-20 to 2^27 and W_k from 2^60 up to just
+    under 2^125, within sqrt(alpha_k) W_k < 2^127, for users of one and four rows run alone,
+    second of two or last of five, with the other layers at 2^2 to 2^10 times the noise. The first
+    case is a lone user of one row with alpha = 1024, sigma^2 = 1 and HV = 2^60, so W = 1 + 2^120,
+    T = 32 and the last term sets s_k to 50. Every premise of the range is asserted from the
+    case's numbers, NUMERIC must be clear, and T, D and the rates of every user are held to
+    float64."""
+    harness = await setup(dut, 29)
+    rng = np.random.default_rng(47)
+    job = Job([1], [1], [1024.0], [1.0])
+    hv = np.array([[2.0 ** 60]], dtype=complex)
+    ref, _ = user_reference(job, hv)
+    assert ref[0]["w"][0, 0] == 1 + 2.0 ** 120 and abs(ref[0]["t"][0, 0] - 32) < 2.0 ** -40, ref
+    assert row_scale(job, hv, 0) == (50, "last")
+    cases = [(job, hv, 0, "alpha 1024, HV 2^60")]
+    index = 0
+    for nrx in (1, 4):
+        for alpha in LONE_ALPHAS:
+            for weight in lone_weights(alpha):
+                sigma2 = LONE_SIGMA2[index // 3 % len(LONE_SIGMA2)]
+                job, k = lone_placed(index % 3, nrx, alpha, sigma2)
+                inr = 2.0 ** int(rng.integers(2, 11))
+                hv = lone_weight_hv(rng, job, k, weight, inr)
+                label = (f"N {nrx} K {job.k} alpha 2^{math.log2(alpha):.2f} sigma^2 "
+                         f"2^{math.log2(sigma2):.0f} W 2^{math.log2(weight):.2f}")
+                cases.append((job, hv, k, label))
+                index += 1
+    misses = []
+    seen = set()
+    terms = set()
+    for job, hv, k, label in cases:
+        found, where, term = await lone_weight_case(dut, harness, job, hv, k, label)
+        misses += found
+        seen.add(where)
+        terms.add(term)
+    for miss in misses:
+        dut._log.error(miss)
+    assert seen == {(0, 0), (1, 0), (1, 1)}, f"lone form seen at (core, bank) {seen}"
+    assert {"last", "rows"} <= terms, f"s_k set by {terms} only"
+    assert not misses, f"{len(misses)} misses in the lone form"
+
+
+# alpha_k above 2^28 with W_k low enough for the row term to set s_k, and sqrt(alpha_k) W_k up
+# to 2^126
+HEAVY_CASES = ((2.0 ** 40, 2.0 ** 86), (2.0 ** 64, 2.0 ** 62), (2.0 ** 80, 2.0 ** 86),
+               (2.0 ** 100, 2.0 ** 60), (2.0 ** 100, 2.0 ** 76))
+
+
+@cocotb.test()
+async def test_lone_user_heavy_weight(dut):
+    """The lone single-stream form with alpha_k from 2^40 to 2^100, which the range allows where
+    the last term does not set s_k, and sqrt(alpha_k) W_k up to 2^126: users of one and four rows
+    run alone, second of two or last of five, W_k from 2^60 to 2^86 and the other layers at 2^2
+    to 2^10 times the noise. The premises are asserted as in test_lone_user_large_weight, with
+    the row term setting s_k in every case. NUMERIC must be clear, and T, D and the rates of
+    every user are held to float64."""
+    harness = await setup(dut, 30)
+    rng = np.random.default_rng(48)
+    cases = []
+    index = 0
+    for nrx in (1, 4):
+        for alpha, weight in HEAVY_CASES:
+            sigma2 = LONE_SIGMA2[index // 3 % len(LONE_SIGMA2)]
+            job, k = lone_placed(index % 3, nrx, alpha, sigma2)
+            inr = 2.0 ** int(rng.integers(2, 11))
+            hv = lone_weight_hv(rng, job, k, weight, inr)
+            assert row_scale(job, hv, k)[1] == "rows", (nrx, alpha, weight, sigma2)
+            label = (f"N {nrx} K {job.k} alpha 2^{math.log2(alpha):.0f} sigma^2 "
+                     f"2^{math.log2(sigma2):.0f} W 2^{math.log2(weight):.0f}")
+            cases.append((job, hv, k, label))
+            index += 1
+    misses = []
+    seen = set()
+    for job, hv, k, label in cases:
+        found, where, _ = await lone_weight_case(dut, harness, job, hv, k, label)
+        misses += found
+        seen.add(where)
+    for miss in misses:
+        dut._log.error(miss)
+    assert seen == {(0, 0), (1, 0), (1, 1)}, f"lone form seen at (core, bank) {seen}"
+    assert not misses, f"{len(misses)} misses in the lone form"
+
+
 D_SHIFT_W = 10
 D_SHIFTS = (1, -1, 63, 64, -64, 65, 127, 128, 200, 320, -126, -150, 511, -512)
 
