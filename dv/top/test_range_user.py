@@ -259,7 +259,7 @@ def shift_terms(job, v, k):
     part = largest_part(bf.wide(hv_rows))
     noise = um.unbiased_exponent(job.sigma2[k])
     row = um.unbiased_exponent(part) + 4 if part > 0.0 else None
-    return part, noise // 2, row, (noise + 126) // 2, um.user_shift(hv_rows, job.sigma2[k])
+    return part, noise // 2, row, (noise + 100) // 2, um.user_shift(hv_rows, job.sigma2[k])
 
 
 def log_shifts(bench, job, v):
@@ -269,10 +269,10 @@ def log_shifts(bench, job, v):
                        np.log2(part), np.log2(part**2 / sigma2), first, row, last, shift)
 
 
-# the square of the largest part lies above 2^118 sigma_k^2 and the last term sets s_k
+# the square of the largest part lies above 2^90 sigma_k^2 and the last term sets s_k
 def last_term_sets(job, v, k):
     part, first, row, last, shift = shift_terms(job, v, k)
-    return part**2 > 2.0**118 * job.sigma2[k] and row > last >= 0 and shift == last
+    return part**2 > 2.0**90 * job.sigma2[k] and row > last and shift == last
 
 
 @cocotb.test()
