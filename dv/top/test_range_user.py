@@ -558,3 +558,112 @@ async def test_lone_form_snr_and_inr_of_2_64(dut):
         check_held(bench, job, exp)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
+
+
+# lone single-stream form with a large weight
+
+# With K = 1 or 2 every user runs alone on a core of the user unit, and a single-stream one in the
+# lone form. These are the conditions of the interface specification under which no value of step 2
+# saturates, checked on user k in every iteration of the model's run. Returns W_k, s_k and whether
+# the last term sets s_k, per iteration.
+def lone_premises(job, exp, k):
+    found = []
+    alpha, sigma2 = job.alpha[k], job.sigma2[k]
+    for v, it in zip(exp.v_history, exp.iterations):
+        fac = it.factors
+        weight = float(np.real(fac.w[k][0, 0]))
+        peak = float(np.max(np.real(np.diag(r_primes(job, v)[k]))))
+        last = last_term_sets(job, v, k)
+        assert job.users[k][1] == 1 and not fac.numeric
+        assert weight < 2.0**125 and weight * peak < 2.0**224 * sigma2
+        assert np.sqrt(alpha) * weight < 2.0**127 and (alpha < 2.0**28 or not last)
+        found.append((weight, fac.shifts[k], last))
+    return found
+
+
+def log_lone(bench, job, exp, k):
+    for weight, shift, last in lone_premises(job, exp, k):
+        bench.log.info("    user %d: W 2^%.3f, sqrt(alpha) W 2^%.2f, s_k %d%s", k, np.log2(weight),
+                       np.log2(np.sqrt(job.alpha[k]) * weight), shift, " by the last term" if last else "")
+
+
+# K = 1, N = d = 1, alpha = 1024, sigma^2 = 1, H = (1, 1, 1, 1), a matched-filter start and P = 2^118,
+# so HV = 2^60, W = 1 + 2^120, T = 32 and the last term sets s = 50
+def weight_1024_job(tag, base):
+    h = bf.image_matrix(bf.matrix_image(np.ones((1, 4), dtype=np.complex128)), 1, 4)
+    return uj.Job(m=4, users=[(1, 1)], alpha=[1024.0], sigma2=[1.0], power=2.0**118, h=h, iters=1, rounds=3, tag=tag,
+                  base=base)
+
+
+@cocotb.test()
+async def test_lone_form_weight_1024(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = weight_1024_job(tag_of(bench, 19), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    log_lone(bench, job, exp, 0)
+    fac = exp.iterations[0].factors
+    assert np.array_equal(job.h @ exp.v_history[0], [[2.0**60]])
+    assert fac.w[0][0, 0] == 1 + 2.0**120 and abs(fac.t[0][0, 0] - 32.0) < 2.0**-40
+    assert lone_premises(job, exp, 0) == [(1 + 2.0**120, 50, True)]
+    assert exp.status == 0 and exp.n == 1 and exp.emit == 2 and exp.mu == 0.0
+    check_held(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# User 0 has two rows and two streams on antennas 0 and 1, user 1 two rows and one stream on antennas 2
+# and 3, with no coupling between them. A matched-filter start at P, with user 0 at 10 dB and
+# sigma_1^2 set so that W_1 lands at weight. I = 2, R = 3.
+def lone_pair_job(alpha, weight, power, tag, base):
+    rng = np.random.default_rng(0)
+    users = [(2, 2), (2, 1)]
+    h = np.zeros((4, 4), dtype=np.complex128)
+    h[:2, :2] = uj.cgauss(rng, (2, 2))
+    h[2:, 2:] = uj.cgauss(rng, (2, 2))
+    h = bf.image_matrix(bf.matrix_image(h), 4, 4)
+    hv = h @ um.scale_to(um.matched_filter(h, users), power)
+    sigma2 = [wide(np.mean(np.abs(h[:2]) ** 2) * power / 20.0), wide(np.sum(np.abs(hv[2:, 2]) ** 2) / weight)]
+    return uj.Job(m=4, users=users, alpha=[1.0, wide(alpha)], sigma2=sigma2, power=power, h=h, iters=2, rounds=3,
+                  tag=tag, base=base)
+
+
+# alpha_1 = 1.05e6 and W_1 near 2^110 at P = 2^40, where the last term sets s_1
+@cocotb.test()
+async def test_lone_form_weight_2_20_beside_two_streams(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = lone_pair_job(1.05e6, 2.0**110, 2.0**40, tag_of(bench, 20), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    log_lone(bench, job, exp, 1)
+    found = lone_premises(job, exp, 1)
+    assert abs(np.log2(job.alpha[1]) - 20.0) < 0.1
+    assert all(abs(np.log2(weight) - 110.0) < 0.5 and last for weight, _, last in found)
+    assert exp.status == 0 and exp.n == 2 and exp.mu > 0.0
+    check_held(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# alpha_1 = 2^80 and W_1 near 2^86 at P = 2^50, where the row term sets s_1 and the range allows a
+# weight above 2^28, so sqrt(alpha_1) W_1 reaches 2^126
+@cocotb.test()
+async def test_lone_form_weight_2_80_row_term(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = lone_pair_job(2.0**80, 2.0**86, 2.0**50, tag_of(bench, 21), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    log_lone(bench, job, exp, 1)
+    found = lone_premises(job, exp, 1)
+    assert all(abs(np.log2(weight) - 86.0) < 0.5 and not last for weight, _, last in found)
+    assert all(shift_terms(job, v, 1)[2] == shift for v, (_, shift, _) in zip(exp.v_history, found))
+    assert exp.status == 0 and exp.n == 2 and exp.mu > 0.0
+    check_held(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
