@@ -811,6 +811,21 @@ Algorithm
        near 2^58.6 as the unit holds it, and the job completes without ``NUMERIC``.
      - ``test_range_user.test_lone_form_snr_and_inr_of_2_64`` (two draws of the phases)
      - not measured
+   * - the lone single-stream form with a large weight at the top level, each job against the
+       model with the status bits compared exactly. One user (N = d = 1, alpha = 1024,
+       sigma^2 = 1, H = (1, 1, 1, 1), a matched-filter start, P = 2^118, I = 1, R = 3), so that
+       HV = 2^60, W = 1 + 2^120, T = 32 and the last term sets s = 50, with status 0, mu = 0 and
+       V_2 emitted. Two users on disjoint antennas (N = (2, 2), d = (2, 1), I = 2, R = 3), the
+       second with alpha = 1.05e6 and W near 2^110 at P = 2^40, where the last term sets s_1,
+       and with alpha = 2^80 and W near 2^86 at P = 2^50, where the row term sets s_1 and
+       sqrt(alpha) W reaches 2^126. Both end with status 0, n = 2 and mu > 0. The conditions of
+       the range (W_k below 2^125, W_k times the largest diagonal of R'_k below
+       2^224 sigma_k^2, sqrt(alpha_k) W_k below 2^127, alpha_k below 2^28 where the last term
+       sets s_k, no pivot replaced) are asserted on the model's run in every iteration.
+     - ``test_range_user.test_lone_form_weight_1024``,
+       ``test_range_user.test_lone_form_weight_2_20_beside_two_streams``,
+       ``test_range_user.test_lone_form_weight_2_80_row_term``
+     - not measured
    * - a single-stream user of one row whose sigma_k^2 W_k lies above the largest wide value while
        every entry of R'_k stays below 2^127 (rows at 2^65, sigma^2 near 2^123), mu = 0 and V_3
        emitted
@@ -881,6 +896,22 @@ Algorithm
        ``NUMERIC`` is set and T_k is zero, with the rates, D and the other user's T held to
        float64.
      - ``test_user.test_lone_user_num_saturates``
+     - not measured
+   * - the lone single-stream form with alpha_k from 2^-20 to 2^27 and W_k from 2^60 up to
+       2^125 (1 - 2^-10), with sqrt(alpha_k) W_k below 2^127, for users of one and four rows run
+       alone, second of two and last of five, on each core and bank where that form runs, with
+       the other layers at 2^2 to 2^10 times the noise and sigma^2 from 2^-110 to 2^40. Among
+       the cases is one user of one row with alpha = 1024, sigma^2 = 1 and HV = 2^60, so
+       W = 1 + 2^120 and T = 32. The conditions of the range are asserted on each case, both the
+       row and the last term set s_k, ``NUMERIC`` is clear and the rates, T and D of every user
+       are held to float64.
+     - ``test_user.test_lone_user_large_weight``
+     - not measured
+   * - the lone single-stream form with alpha_k from 2^40 to 2^100, where the row term sets
+       s_k, and sqrt(alpha_k) W_k up to 2^126 (W_k from 2^60 to 2^86), for users of one and
+       four rows in the same placements. ``NUMERIC`` is clear and every user is held to
+       float64.
+     - ``test_user.test_lone_user_heavy_weight``
      - not measured
    * - single-row users whose noise power lies 2^129 below the interference that each receives:
        the matched-filter start of H rows 16 (1, 0, 0, 0) and 16 (1, 1, 0, 0) at P = 1 with
