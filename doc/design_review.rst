@@ -564,10 +564,14 @@ review and the reading.
        are zero, where the unscaled R'_k was held.
      - medium
      - s_k follows the largest part of the user's rows as well as the noise, bounded so that the
-       scaled noise stays at or above 2^-126 (Number formats). Here h_k + 4 is about 8 and the
-       last term is floor((e_k + 126) / 2) = 0, so s_k = 0 and R'_k is factored as held, near
-       2^8. A pivot of the scaled R'_k saturates only where R'_k itself lies above the wide range.
-     - to be named
+       scaled noise stays at or above 2^-100 (Number formats). Here h_k + 4 is about 6 and the
+       last term is floor((e_k + 100) / 2) = -13, so s_k = -13 and the scaled R'_k lies near
+       2^30. A pivot of the scaled R'_k saturates only where the diagonal of R'_k lies more than
+       2^226 above the noise (U6).
+     - ``test_range_user.test_fixed_two_user_job``, ``test_noise_far_below_interference``,
+       ``test_row_without_interference`` and ``test_strong_interference_in_scaled_range`` in both
+       builds; ``test-user`` ``test_interference_2_129_above_noise``,
+       ``test_zero_interference_row_beside_2_129`` and ``test_pivot_in_range_by_row_scale``
    * - Q2
      - M = 4, one user, sigma^2 = 2^-60, rows near 2^29, a warm start of power 2^-100 and
        P = 2^40. The search ends at mu = 0 with p(0) near 2^-100, so X 2^c lies near 2^-130 and
@@ -618,8 +622,9 @@ review and the reading.
        every scaled part below 2^-3 and the diagonal of the scaled R'_1 below 5. NUM = p_3 W_1
        then lies near 2^57 and T_1 is held. NUM can saturate only beyond the range that the
        specification states (W_k below 2^125 and W_k times the largest diagonal of R'_k below
-       2^250 sigma_k^2), and NUMERIC is set when it does.
-     - to be named
+       2^224 sigma_k^2), and NUMERIC is set when it does.
+     - ``test_range_user.test_lone_form_snr_and_inr_of_2_64`` in both builds; ``test-user``
+       ``test_lone_user_snr_inr_2_64_held`` and, beyond the range, ``test_lone_user_num_saturates``
    * - Q9
      - M = 4, K = 2, N = (2, 1), sigma^2 = 2^-80, P = 2^-80, rows of user 0 [2^89, 0, +-1, 0] and a
        warm start near 2^-40. T_0 cancels the strong part common to both rows, so the real
@@ -631,7 +636,7 @@ review and the reading.
      - none
    * - Q10
      - A replaced pivot of R'_k: with 16 nearly collinear layers near 2^40, values of the user unit
-       reach 2^132, below the stated 2^60 per layer.
+       reach 2^132 within the other limits that the specification states.
      - low
      - The specification's range statement requires that no pivot is replaced.
      - none
@@ -644,9 +649,13 @@ well as from its noise (interface specification, Number formats), on the user un
 microprogram in the bit-exact arithmetic of the wide format. The bullet's properties hold, by
 derivation and on drawn users: the range of the scaled noise, the flush bound of a part, the
 bounds below the last term, s_k >= 0 under it, no saturated value of step 2 within the stated
-range, and the saturated pivot. A value of step 2 can still flush, as U1 shows. A saturated part
-of HV gives s_k from the last term whatever exponent it is read at, because h_k + 4 then exceeds
-floor((e_k + 126) / 2) for every e_k. Rows U1 to U4 are the cases that fail.
+range, and the saturated pivot. A saturated part of HV gives s_k from the last term whatever
+exponent it is read at, because h_k + 4 then exceeds the last term for every e_k. The
+microprogram was also run, instruction by instruction, in a float64 emulation with the wide
+format's flushing and saturation, on about 50,000 drawn and extreme users against an exact
+rational reference. Rows U1 to U4 are the cases of the review, U5 and U6 those of the
+emulation that the rows above do not already hold. The rule of the specification is the one that
+U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one that U2 led to.
 
 .. list-table::
    :header-rows: 1
@@ -678,8 +687,10 @@ floor((e_k + 126) / 2) for every e_k. Rows U1 to U4 are the cases that fail.
        largest part exceeds 2^92 sigma_k^2, s_k is then at least -13, and the values of step 2
        stay in range while W_k times the largest diagonal of R'_k is below 2^224 sigma_k^2. A
        pivot of the scaled R'_k then saturates only beyond that range. The bullet states the
-       product bound.
-     - to be named
+       product bound. Adopted.
+     - ``test_range_user.test_interference_near_noise_beside_strong_layer`` (this job) in both
+       builds; ``test-user`` ``test_weak_row_beside_last_term`` and
+       ``test_flushed_square_beside_last_term``; ``model-test`` ``test_user_shift_properties``
    * - U2
      - M = 4, K = 1, N = 1, d = 1, alpha = 1024, sigma^2 = 1, H row (1, 1, 1, 1), matched-filter
        start, P = 2^118, I = 1, R = 3. HV is 2^60, s_0 = 63 from the last term, the scaled noise
@@ -695,9 +706,16 @@ floor((e_k + 126) / 2) for every e_k. Rows U1 to U4 are the cases that fail.
        sqrt(alpha_k) before it meets rsqrt(NUM), and form rsqrt(NUM) conj(sqrt(alpha_k) x_3) for
        the last entry and the cross term, so that no product holds sqrt(alpha_k) times a row of
        the solve. The program then has five instructions fewer, and its own count gives 161
-       cycles for the lone form against 160. The tail after the last HV pass must be measured
-       again.
-     - to be named
+       cycles for the lone form against 160. Adopted in part: sqrt(alpha_k) multiplies p_3 g_3
+       before rsqrt(NUM) does, so the leading entries are sqrt(alpha_k / W_k) conj(u_q) as in the
+       group form. The cross term and the last entry are unchanged (U5). The program has two
+       instructions fewer, its own count stays at 160 cycles, and the tail is 246 cycles. Under
+       the adopted rule the product of this job stays near 2^115. It still saturates with a weight
+       above 2^28 where the row term sets s_k, which the tests use.
+     - ``test-user`` ``test_lone_user_heavy_weight`` and ``test_lone_user_large_weight``;
+       ``test_range_user.test_lone_form_weight_2_80_row_term``,
+       ``test_lone_form_weight_1024`` and ``test_lone_form_weight_2_20_beside_two_streams`` in
+       both builds
    * - U3
      - M = 4, K = 1, N = 1, d = 1, alpha = 2^64, sigma^2 = 1, H row (1, 1, 1, 1), matched-filter
        start, P = 2^94, I = 1. HV is 2^48 and W_0 = 2^96. The lone form forms D_0 as
@@ -709,8 +727,10 @@ floor((e_k + 126) / 2) for every e_k. Rows U1 to U4 are the cases that fail.
      - Form D_0 as sqrt(alpha_k) (W_k rsqrt(W_k)), as the group form does. That costs a multiply
        after rsqrt(W_k), and the program's own count gives 166 cycles for the lone form against
        160, which the 250-cycle tail may not allow. Otherwise the limit (sqrt(alpha_k) W_k below
-       2^128) is stated in the specification and listed in the known issues.
-     - to be named
+       2^128) is stated in the specification and listed in the known issues. Not changed: the
+       specification's range requires sqrt(alpha_k) W_k below 2^127, and the known issues list
+       the case.
+     - none
    * - U4
      - M = 4, K = 1, N = 1, d = 1, alpha = 2^-126, sigma^2 = 2^-40, warm start, P = 1, I = 1,
        R = 3. H row (2^56, 2^56, 0, 0) and the warm V (32767 2^-140, -32766 2^-140, 0, 0) give
@@ -722,8 +742,31 @@ floor((e_k + 126) / 2) for every e_k. Rows U1 to U4 are the cases that fail.
      - Not changed. The held T_k 2^s_k lies below the wide range, which the bit-for-bit
        statement excepts, and the case needs a weight below 2^-90. The bullet is to name the held
        T_k among the values that can leave the range, and the known issues are to list the
-       case.
-     - to be named
+       case. Done so.
+     - none
+   * - U5
+     - One user of N = 4 alone on a core, sigma^2 = 2^-126, alpha = 2^127, user 0's layer on
+       row 0 at 2^-63 and on row 3 at 8, its own layer at 1 on row 3. The last term sets
+       s_0 = -13, the lone form's cross term sqrt(alpha_0) bb_0 reaches 2^128 and saturates, and
+       T_0 (near -2^123.5, in range) reads as saturation with NUMERIC clear. With
+       s_k = floor(e_k / 2) the scaled R'_0 saturates instead, with NUMERIC.
+     - low
+     - Not changed. The specification's range requires alpha_k below 2^28 where the last term
+       sets s_k, under which the cross term stays below 2^127 by the bounds of the reading (bb_q
+       below 2^113 there). Listed in the known issues.
+     - none
+   * - U6
+     - sigma^2 = 2^-126 and rows of HV near 2^54, so that the diagonal of R'_k lies near 2^109,
+       inside the wide range, and 2^235 above the noise. The last term sets s_k = -13 and the
+       scaled R'_k saturates, NUMERIC is set and the user's rate and column of V are zero. With
+       s_k = 0 (no scaling) the unscaled R'_k would be factored, with products near the noise
+       flushed.
+     - low
+     - Not changed. The scaled noise must stay at or above 2^-100 (U1), so the window left for
+       R'_k ends 2^226 above the noise. The outcome is flagged, the specification states the
+       bound, and the known issues list the case.
+     - ``test_range_user.test_scaled_pivot_saturates_numeric`` in both builds; ``test-user``
+       ``test_numeric_saturated_pivot``
 
 Accuracy reference
 ------------------
