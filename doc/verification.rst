@@ -783,9 +783,10 @@ Algorithm
        rows at each level, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
      - not measured
    * - interference 2^126 or more above the noise with R'_k in range: a noise power of 2^-120
-       against two interfering layers near 2^16, so R'_k 2^120 would lie above the wide range
-       while R'_k is far from singular. The last term of the rule sets s_0, and the job completes
-       without ``NUMERIC`` with a nonzero rate for that user.
+       against two interfering layers near 2^16, so R'_k scaled by the noise term alone
+       (R'_k 2^120) would lie above the wide range while R'_k is far from singular. The last term
+       of the rule sets s_0, and the job completes without ``NUMERIC`` with a nonzero rate for
+       that user.
      - ``test_range_user.test_strong_interference_in_scaled_range`` (a user of one row and one of
        two rows, the three bits compared exactly)
      - not measured
