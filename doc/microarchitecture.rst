@@ -303,7 +303,9 @@ interface specification keeps the values of step 2 in range ("Number formats"), 
 too. When the last term does not set s_k, p_3 is below 5 and W_k below 2^125. When it does, the
 scaled noise power is below 2^-98, so NUM is below 2^224 sigma_k^2 2^-2s_k and thus below 2^126.
 Beyond that range NUM can saturate while W_k, L_k, Z_k and T_k lie in range, and T_k is then lost.
-Its sum carries column 1 in the program word, and a saturated result of an add so marked also sets
+The lone form multiplies p_3 g_3 by sqrt(alpha_k) before rsqrt(NUM) does, so that its leading T
+entries are sqrt(alpha_k / W_k) conj(u_q), as in the group form, and no product holds
+sqrt(alpha_k) times a row of u. Its NUM sum carries column 1 in the program word, and a saturated result of an add so marked also sets
 ``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k, but it adds
 14 cycles to the lone form, more than the tail after the last HV pass allows. T and D may be read
 from the ``user_done`` cycle on. ``ust_user`` first looks at ``mac_hv_rows`` two cycles after its
