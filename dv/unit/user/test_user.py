@@ -1017,6 +1017,22 @@ async def lone_weight_case(dut, harness, job, hv, k, label):
     return [f"{label}: {miss}" for miss in misses], got["where"][k][:2], term
 
 
+async def run_lone_cases(dut, harness, cases):
+    """Runs each (job, hv, k, label) case, logs its misses, and returns them with the (core,
+    bank) places and the terms that set s_k."""
+    misses = []
+    seen = set()
+    terms = set()
+    for job, hv, k, label in cases:
+        found, where, term = await lone_weight_case(dut, harness, job, hv, k, label)
+        misses += found
+        seen.add(where)
+        terms.add(term)
+    for miss in misses:
+        dut._log.error(miss)
+    return misses, seen, terms
+
+
 @cocotb.test()
 async def test_lone_user_large_weight(dut):
     """The lone single-stream form with alpha_k from 2^-20 to 2^27 and W_k from 2^60 up to just
@@ -1046,16 +1062,7 @@ async def test_lone_user_large_weight(dut):
                          f"2^{math.log2(sigma2):.0f} W 2^{math.log2(weight):.2f}")
                 cases.append((job, hv, k, label))
                 index += 1
-    misses = []
-    seen = set()
-    terms = set()
-    for job, hv, k, label in cases:
-        found, where, term = await lone_weight_case(dut, harness, job, hv, k, label)
-        misses += found
-        seen.add(where)
-        terms.add(term)
-    for miss in misses:
-        dut._log.error(miss)
+    misses, seen, terms = await run_lone_cases(dut, harness, cases)
     assert seen == {(0, 0), (1, 0), (1, 1)}, f"lone form seen at (core, bank) {seen}"
     assert {"last", "rows"} <= terms, f"s_k set by {terms} only"
     assert not misses, f"{len(misses)} misses in the lone form"
@@ -1090,14 +1097,7 @@ async def test_lone_user_heavy_weight(dut):
                      f"2^{math.log2(sigma2):.0f} W 2^{math.log2(weight):.0f}")
             cases.append((job, hv, k, label))
             index += 1
-    misses = []
-    seen = set()
-    for job, hv, k, label in cases:
-        found, where, _ = await lone_weight_case(dut, harness, job, hv, k, label)
-        misses += found
-        seen.add(where)
-    for miss in misses:
-        dut._log.error(miss)
+    misses, seen, _ = await run_lone_cases(dut, harness, cases)
     assert seen == {(0, 0), (1, 0), (1, 1)}, f"lone form seen at (core, bank) {seen}"
     assert not misses, f"{len(misses)} misses in the lone form"
 
