@@ -85,8 +85,7 @@ def held_values(job, expected, unscaled_hv=True, scaled_r=True):
         hv = job.h @ v
         if unscaled_hv:
             note("HV", hv)
-        for rk, sigma2, r_prime in zip(rows, job.sigma2, r_primes(job, v)):
-            shift = um.user_shift(hv[rk, :], sigma2)
+        for rk, sigma2, shift, r_prime in zip(rows, job.sigma2, fac.shifts, r_primes(job, v)):
             note("HV 2^-s", hv[rk, :] * 2.0**-shift)
             flushed = max(flushed, flushed_product(hv[rk, :], sigma2, shift))
             if scaled_r:
