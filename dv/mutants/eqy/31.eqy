@@ -39,6 +39,11 @@ merge /^(g_slot\[3\]\.u_ram_x\.(rd|wr)_data|slot_x_data\[3\])$/
 merge /^(col|g_slot\[[0-9]\]\.owner)$/
 
 # k-induction through sby, as the base case of the sat strategy has no model once a partition
-# holds a register without an initial value
-[strategy sby]
+# holds a register without an initial value. One step of induction proves each partition, because
+# every register ends at a matched net, and a partition left open goes on to five steps.
+[strategy step]
+use sby
+depth 1
+
+[strategy deep]
 use sby
