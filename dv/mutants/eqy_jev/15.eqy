@@ -14,19 +14,21 @@ opt_clean
 
 # The keep attributes of the input register's copies are dropped, so that the operand bits that
 # no stand-in reads are removed.
-# Every net inside ust_jrot_gram and the stand-ins, and the order registers of wrap_jgram, is
-# left unmatched, so that the partition of each result runs from the ports through the held
-# operands, the slice registers and both combines.
+# Only the ports are matched. A matched net would become a free input of the partitions that
+# read it, so the order, the start flag and every register of the unit stay inside them, each
+# side with its own.
 [match *]
 gold-nomatch /^u_gram\..*/
 gate-nomatch /^u_gram\..*/
-gold-nomatch /^(phase|gap|beat|half|slice|last|beat_data|out_valid|out_alpha|out_beta|out_gamma|out_tag)$/
-gate-nomatch /^(phase|gap|beat|half|slice|last|beat_data|out_valid|out_alpha|out_beta|out_gamma|out_tag)$/
+gold-nomatch /^(phase|half|slice|started|beat_data|out_valid|out_alpha|out_beta|out_gamma|out_tag|busy|shown|shown_late)$/
+gate-nomatch /^(phase|half|slice|started|beat_data|out_valid|out_alpha|out_beta|out_gamma|out_tag|busy|shown|shown_late)$/
 
-[partition *]
-merge /^gram_out_(alpha|beta|gamma)$/
-
-# k-induction through sby
-[strategy sby]
+# Property-directed reachability rather than k-induction, because the unmatched registers of the
+# two sides agree only in reachable states and a gap between beats has no bound. X-propagation
+# is off, so that every register that reset does not clear starts from a value of its own on each
+# side. With it on, eqy gives that free start to the gate side only and starts gold's as X,
+# and a gate result would then pass wherever gold's is X.
+[strategy pdr]
 use sby
-depth 60
+engine abc pdr
+xprop off

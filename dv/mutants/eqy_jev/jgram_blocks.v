@@ -1,7 +1,8 @@
-// Stand-ins for the arithmetic blocks of ust_jrot_gram, read on both sides of the row 15 job in
-// place of ust_jrot_dot, ust_jrot_comb and ust_jrot_round. Each keeps its block's ports and
-// latency and passes on which inputs it was given, two bits of the operand tag for a dot product,
-// both operands for a combine, so that a result tells which beats it was made from.
+// Stand-ins for the arithmetic blocks of ust_jrot_gram, read on both sides of the row 15 job. Each
+// has its block's ports and latency and carries, in place of a value, which inputs it was given:
+// the two low operand bits of a dot product, and the tags of both operands of a combine. The
+// exponents are tied to zero, because each exponent register of the unit loads under the same
+// enable as its sum.
 
 module ust_jrot_dot (
     clk,
@@ -15,7 +16,7 @@ module ust_jrot_dot (
   `include "ust_jev.vh"
   `include "ust_jcore.vh"
 
-  localparam LAT = 6;
+  localparam LAT = 7;
   localparam TERMS = 2 * UST_JEV_LANES;
   localparam EXP_W = UST_JDOT_EXP_W;
   localparam SUM_W = UST_JDOT_SUM_W;
@@ -64,8 +65,8 @@ module ust_jrot_comb (
   output [EXP_W-1:0] comb_exp;
   output signed [SUM_W-1:0] comb_sum;
 
-  // A dot product's tag sits in bits 1:0. A combine places its first operand's bits 5:4 and 1:0
-  // in bits 7:6 and 5:4 and its second's in 3:2 and 1:0, so two levels of combines keep every tag.
+  // A dot product's tag sits in bits 1:0. Bits 5:4 and 1:0 of each operand are kept, the first
+  // operand's in 7:4 and the second's in 3:0, so two levels of combines keep all four tags.
   reg [7:0] stage[0:LAT-1];
   integer i;
 
@@ -81,7 +82,8 @@ endmodule
 module ust_jrot_round (
     clk,
     round_exp,
-    round_sum,
+    round_neg,
+    round_ones,
     round_y
 );
   `include "ust_fmt.vh"
@@ -90,20 +92,21 @@ module ust_jrot_round (
 
   localparam LAT = 4;
   localparam EXP_W = UST_JDOT_EXP_W;
-  localparam SUM_W = UST_JDOT_SUM_W;
+  localparam MAG_W = UST_JDOT_SUM_W - 1;
 
   input clk;
   input [EXP_W-1:0] round_exp;
-  input signed [SUM_W-1:0] round_sum;
+  input round_neg;
+  input [MAG_W-1:0] round_ones;
   output [UST_WIDE_W-1:0] round_y;
 
-  reg [7:0] stage[0:LAT-1];
+  reg [8:0] stage[0:LAT-1];
   integer i;
 
   always @(posedge clk) begin
-    stage[0] <= round_sum[7:0];
+    stage[0] <= {round_neg, round_ones[7:0]};
     for (i = 1; i < LAT; i = i + 1) stage[i] <= stage[i-1];
   end
 
-  assign round_y = {{(UST_WIDE_W - 8) {1'b0}}, stage[LAT-1]};
+  assign round_y = {{(UST_WIDE_W - 9) {1'b0}}, stage[LAT-1]};
 endmodule

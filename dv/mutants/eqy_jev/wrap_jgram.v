@@ -29,31 +29,29 @@ module wrap_jgram (
   output [TAG_W-1:0] gram_out_tag;
   output gram_busy;
 
-  // Assumptions at the unit's ports: every column has two slices, and its beats come in order,
-  // half 0 and half 1 of slice 0, then of slice 1, with last on slice 1. The order is that of ust_jseq's slots through the lanes of ust_jrot (read, not
-  // proved). A gap between beats lasts at most GAP_MAX cycles. Every register of the unit holds
-  // a value it keeps until the next beat once 20 cycles have passed without one, so a longer gap
-  // only repeats the state of its cycle GAP_MAX, and the bound leaves out no result.
-  localparam GAP_MAX = 24;
-  localparam GAP_W = 5;
-
-  // The order registers are set by reset, so that gold and gate run the same order from it.
-  // Before the first reset they are unknown, and so is every result of the gold side.
+  // Every column has two slices, and its beats come as half 0 and half 1 of slice 0, then of
+  // slice 1, with last on slice 1, which is the order of ust_jseq's slots through the lanes of
+  // ust_jrot (read, not proved). Reset starts a new column, as ust_jrot clears its lane valids.
+  // Beats may be any number of cycles apart and may also come while reset is asserted.
   reg [1:0] phase;
-  reg [GAP_W-1:0] gap;
-  wire beat = beat_valid || (gap == GAP_MAX);
-  wire half = phase[0];
-  wire slice = phase[1];
-  wire last = slice;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= 2'd0;
-      gap   <= {GAP_W{1'b0}};
-    end else begin
-      if (beat) phase <= phase + 2'd1;
-      gap <= beat ? {GAP_W{1'b0}} : gap + 1'b1;
+    end else if (beat_valid) begin
+      phase <= phase + 2'd1;
     end
+  end
+
+  wire half = phase[0];
+  wire slice = phase[1];
+
+  // Results are compared from the first reset on, because the unit is only specified from reset.
+  // The flag's initial value is the one initial value that the job relies on.
+  reg started = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) started <= 1'b1;
   end
 
   // each beat's operands carry its tag, which the stand-in dot products pass on
@@ -64,16 +62,17 @@ module wrap_jgram (
   wire [UST_WIDE_W-1:0] out_beta;
   wire [UST_CWIDE_W-1:0] out_gamma;
   wire [TAG_W-1:0] out_tag;
+  wire busy;
 
   ust_jrot_gram #(
       .TAG_W(TAG_W)
   ) u_gram (
       .clk(clk),
       .rst_n(rst_n),
-      .gram_in_valid(beat),
+      .gram_in_valid(beat_valid),
       .gram_in_half(half),
       .gram_in_slice(slice),
-      .gram_in_last(last),
+      .gram_in_last(slice),
       .gram_in_two(1'b1),
       .gram_in_x(beat_data),
       .gram_in_y(beat_data),
@@ -83,14 +82,29 @@ module wrap_jgram (
       .gram_out_beta(out_beta),
       .gram_out_gamma(out_gamma),
       .gram_out_tag(out_tag),
-      .gram_busy(gram_busy)
+      .gram_busy(busy)
   );
 
-  // results are compared only with their valid, which is all that ust_jrot and ust_jang take
-  assign gram_out_valid = out_valid;
-  assign gram_out_alpha = out_valid ? out_alpha : {UST_WIDE_W{1'b0}};
-  assign gram_out_beta = out_valid ? out_beta : {UST_WIDE_W{1'b0}};
-  assign gram_out_gamma = out_valid ? out_gamma : {UST_CWIDE_W{1'b0}};
-  assign gram_out_tag = out_valid ? out_tag : {TAG_W{1'b0}};
+  // Results are compared only with their valid, as ust_jrot and ust_jang take them. The valid
+  // reaches its port one cycle late, because eqy cuts the partitions at every net that a port
+  // names, and the masks would then read it as a free input.
+  wire shown = started && out_valid;
+  reg shown_late;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_late <= 1'b0;
+    end else begin
+      shown_late <= shown;
+    end
+  end
+
+  assign gram_out_valid = started && shown_late;
+
+  assign gram_out_alpha = shown ? out_alpha : {UST_WIDE_W{1'b0}};
+  assign gram_out_beta = shown ? out_beta : {UST_WIDE_W{1'b0}};
+  assign gram_out_gamma = shown ? out_gamma : {UST_CWIDE_W{1'b0}};
+  assign gram_out_tag = shown ? out_tag : {TAG_W{1'b0}};
+  assign gram_busy = started && busy;
 
 endmodule
