@@ -3,6 +3,7 @@ module wrap_jgram (
     rst_n,
     beat_valid,
     beat_tag,
+    two_in,
     out_tag_in,
     gram_out_valid,
     gram_out_alpha,
@@ -21,6 +22,7 @@ module wrap_jgram (
   input rst_n;
   input beat_valid;
   input [1:0] beat_tag;
+  input two_in;
   input [TAG_W-1:0] out_tag_in;
   output gram_out_valid;
   output [UST_WIDE_W-1:0] gram_out_alpha;
@@ -29,22 +31,37 @@ module wrap_jgram (
   output [TAG_W-1:0] gram_out_tag;
   output gram_busy;
 
-  // Every column has two slices, and its beats come as half 0 and half 1 of slice 0, then of
-  // slice 1, with last on slice 1, which is the order of ust_jseq's slots through the lanes of
-  // ust_jrot (read, not proved). Reset starts a new column, as ust_jrot clears its lane valids.
-  // Beats may be any number of cycles apart and may also come while reset is asserted.
+  // A column has one slice (half 0, then half 1, both last) or two (half 0 and half 1 of slice 0,
+  // then of slice 1, with last on slice 1), which is the order of ust_jseq's slots through the
+  // lanes of ust_jrot (read, not proved). Reset starts a new column, as ust_jrot clears its lane
+  // valids. Beats may be any number of cycles apart and may also come while reset is asserted.
+  //
+  // The column shape follows the job's M, which ust_jctl loads only between jobs, while ust_jrot
+  // is idle (read, not proved). Here it takes a new value only at a column boundary while the unit
+  // is not busy, which includes every cycle of reset, and then holds until the unit is idle
+  // again. A beat in that cycle enters with the new value.
   reg [1:0] phase;
+  reg two_held;
+  wire busy;
+
+  wire shape_free = (phase == 2'd0) && !busy;
+  wire two = shape_free ? two_in : two_held;
+
+  always @(posedge clk) begin
+    two_held <= two;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= 2'd0;
     end else if (beat_valid) begin
-      phase <= phase + 2'd1;
+      phase <= two ? phase + 2'd1 : {1'b0, !phase[0]};
     end
   end
 
   wire half = phase[0];
   wire slice = phase[1];
+  wire last = two ? slice : 1'b1;
 
   // Results are compared from the first reset on, because the unit is only specified from reset.
   // The flag's initial value is the one initial value that the job relies on.
@@ -62,7 +79,6 @@ module wrap_jgram (
   wire [UST_WIDE_W-1:0] out_beta;
   wire [UST_CWIDE_W-1:0] out_gamma;
   wire [TAG_W-1:0] out_tag;
-  wire busy;
 
   ust_jrot_gram #(
       .TAG_W(TAG_W)
@@ -72,8 +88,8 @@ module wrap_jgram (
       .gram_in_valid(beat_valid),
       .gram_in_half(half),
       .gram_in_slice(slice),
-      .gram_in_last(slice),
-      .gram_in_two(1'b1),
+      .gram_in_last(last),
+      .gram_in_two(two),
       .gram_in_x(beat_data),
       .gram_in_y(beat_data),
       .gram_in_tag(out_tag_in),
