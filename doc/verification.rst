@@ -335,17 +335,30 @@ prove ID`` in the same way.
      - ``ust_jrot_gram``, with its dot products, combines and rounding replaced on both sides by
        stand-ins that keep their ports and latencies and pass on which input beats a result was
        made from
-     - two-slice columns whose beats come in order, with gaps of at most 24 cycles
-     - results, with their valid
-     - not proved (open)
+     - two-slice columns whose beats come in order, any number of cycles apart, with a new
+       column after each reset, and a unit that starts from reset
+     - all, from the first reset on, with the results compared only with their valid
+     - proved
 
 Each proved job was also run on a copy made to fail (a mutant that changes a lane the mask writes,
-a proof without the rule it rests on, or for engine row 4 the bound lowered to 206), and each of
-those runs reported the difference. The
+a proof without the rule it rests on, for engine row 4 the bound lowered to 206, and for engine
+row 15 the slice-0 register loaded from slice 1, the half register also loaded between beats, or the
+dot-product valid pipe left out of reset), and each of those runs reported the difference. The
 row text in ``mutants.tsv`` names every such copy. Rows 5, 12 and 37 compare data only on the
 lanes that a mask writes, and that ``ust_mem`` writes a lane and ``ust_mac_power`` sums it only
 under its mask bit was read in the RTL, not proved. ``ust_ctl`` does present an L above L_max
 while it retires a rejected job, so the assumption of row 12 cannot be widened to every cycle.
+
+Engine row 15 runs by property-directed reachability (``abc pdr``) with x-propagation off. Only
+the ports of ``wrap_jgram`` are matched, so each side keeps its own column order and its own value
+of every register that reset does not clear, from any initial state. The proof therefore holds
+whatever the unit held when reset came, a column in flight among them. The stand-ins are pipelines
+of the real latencies (seven cycles for a dot product, four for a combine and for the rounding)
+that carry two bits of each beat in place of a value, so a result names the four beats it was made
+from. They leave out the arithmetic and the exponents, which load under the same enables as the
+sums. That each real block's result depends only on its inputs that many cycles before was read in
+the RTL, not proved. ``gram_in_two`` is tied high, so one-slice columns are not covered, and in
+them the unit does not read its slice-0 register.
 
 Each proof holds for the build it ran on. The facts that carry it to both builds were read in the
 RTL, not proved. The GRAM region of the large build is the only region of either build with the
