@@ -335,15 +335,18 @@ prove ID`` in the same way.
      - ``ust_jrot_gram``, with its dot products, combines and rounding replaced on both sides by
        stand-ins that keep their ports and latencies and pass on which input beats a result was
        made from
-     - two-slice columns whose beats come in order, any number of cycles apart, with a new
-       column after each reset, and a unit that starts from reset
+     - columns of one or two slices whose beats come in order, any number of cycles apart, with
+       a new column after each reset, a column shape that changes only at a column boundary
+       while the unit is not busy, and a unit that starts from reset
      - all, from the first reset on, with the results compared only with their valid
      - proved
 
 Each proved job was also run on a copy made to fail (a mutant that changes a lane the mask writes,
 a proof without the rule it rests on, for engine row 4 the bound lowered to 206, and for engine
-row 15 the slice-0 register loaded from slice 1, the half register also loaded between beats, or the
-dot-product valid pipe left out of reset), and each of those runs reported the difference. The
+row 15 the slice-0 register loaded from slice 1, the half register also loaded between beats, the
+dot-product valid pipe left out of reset, results compared from cycle 0, a one-slice result taken
+from the slice-0 register, or a column shape free at every column boundary), and each of those
+runs reported the difference. The
 row text in ``mutants.tsv`` names every such copy. Rows 5, 12 and 37 compare data only on the
 lanes that a mask writes, and that ``ust_mem`` writes a lane and ``ust_mac_power`` sums it only
 under its mask bit was read in the RTL, not proved. ``ust_ctl`` does present an L above L_max
@@ -357,8 +360,18 @@ of the real latencies (seven cycles for a dot product, four for a combine and fo
 that carry two bits of each beat in place of a value, so a result names the four beats it was made
 from. They leave out the arithmetic and the exponents, which load under the same enables as the
 sums. That each real block's result depends only on its inputs that many cycles before was read in
-the RTL, not proved. ``gram_in_two`` is tied high, so one-slice columns are not covered, and in
-them the unit does not read its slice-0 register.
+the RTL, not proved.
+
+The wrapper mixes one-slice columns (half 0 and half 1 of slice 0, both with last set) with
+two-slice columns (both halves of slice 0, then of slice 1, with last set on slice 1).
+``gram_in_two`` takes a free value in any cycle at a column boundary in which ``gram_busy`` is low,
+every cycle of reset among them, and holds otherwise. A beat in such a cycle enters with the new
+value. ``ust_jrot`` derives the shape from the job's M, which ``ust_jctl`` loads only at the
+descriptor read of a job, while the rotation unit is idle (read, not proved). The rule cannot be
+widened to every column boundary. The shape does not travel with the beats. The unit reads its
+input register of the shape at the slice combine and at the choice of sum, so a one-slice column
+still in flight when the shape changes is taken through the slice combine with the slice-0
+register, which the mutant overwrites in one-slice columns.
 
 Each proof holds for the build it ran on. The facts that carry it to both builds were read in the
 RTL, not proved. The GRAM region of the large build is the only region of either build with the
