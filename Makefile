@@ -21,7 +21,8 @@ include $(sort $(wildcard dv/top/*.mk))
 include $(wildcard dv/coverage/coverage.mk dv/formal/formal.mk dv/accuracy/accuracy.mk)
 include $(wildcard dv/jev/jev.mk)
 
-.PHONY: all check ci ci-formal ci-results lint elab test mutants mutants-precoder mutants-jev mutants-prove clean $(addprefix lint-,$(BUILDS)) \
+.PHONY: all check ci ci-formal ci-results lint elab test mutants mutants-precoder mutants-jev mutants-prove \
+  mutants-prove-precoder mutants-prove-jev clean $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-jev elab-jev
 
 all: check
@@ -63,16 +64,15 @@ elab-jev:
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	$(PYTHON) dv/check_results.py $(addsuffix /results.xml,$(TEST_FOLDERS))
 
-# deliberate test bugs of the units listed for CI, each on a copy of the tree; under a parallel
-# make each run takes one of its jobs. A run shares the machine with the rest of CI, where a
-# unit test can take several times its time alone, so each run is given 30 minutes.
+# Every row of both tables, each deliberate test bug on a copy of the tree: test runs, and the
+# proofs of the proved rows and of the open rows that have one. Under a parallel make each run
+# takes one of its jobs, and a proof one more for each further job of its own. A run shares the
+# machine with the rest of CI, where a unit test can take several times its time alone, so each
+# run is given 30 minutes.
 mutants: mutants-precoder mutants-jev
 
-mutants-precoder:
-	$(PYTHON) dv/mutants/mutants.py run --timeout 1800
-
-mutants-jev:
-	$(PYTHON) dv/mutants/mutants.py --block jev run --timeout 1800
+mutants-precoder mutants-jev: mutants-%:
+	$(PYTHON) dv/mutants/mutants.py --block $* run --timeout 1800
 
 # Every check of CI runs in one make, so that they share one pool of jobs. Prerequisites start in
 # the order listed, so the longest runs are named first, the engine's among them.
@@ -92,9 +92,11 @@ ci-formal: $(FORMAL_TARGETS)
 ci-results:
 	@$(PYTHON) dv/check_results.py $(addsuffix /results.xml,$(TEST_FOLDERS)) $(COV_RESULTS)
 
-# the equivalence proofs of the proved rows, run again; minutes each, so outside CI
-mutants-prove:
-	$(PYTHON) dv/mutants/mutants.py run --prove $$(awk -F'\t' '$$9 ~ /^proved/ {print $$1}' dv/mutants/mutants.tsv)
+# the proofs of the proved rows of both tables alone
+mutants-prove: mutants-prove-precoder mutants-prove-jev
+
+mutants-prove-precoder mutants-prove-jev: mutants-prove-%:
+	$(PYTHON) dv/mutants/mutants.py --block $* run --prove
 
 clean:
 	rm -rf build

@@ -10,6 +10,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -40,26 +41,30 @@ JEV_FOLDERS = {"jang": "ang", "jout": "out", "jseq": "seq", "jrot": "rot", "jmem
 JEV_TESTS = {"jang": "test-jang", "jout": "test-jev", "jseq": "test-jrot", "jrot": "test-jrot",
              "jmem": "test-jrot", "jctl": "test-jdma", "jdma": "test-jdma"}
 
+# each row's proof by its last measured time with two jobs, so that the longest start first
+PROOF_SECONDS = {"5": 360, "12": 386, "30": 1800, "31": 1473, "32": 62, "37": 422}
+JEV_PROOF_SECONDS = {"1": 160, "4": 36}
+
 BLOCKS = {
-    "precoder": {"table": "mutants.tsv", "ci_units": "ci_units.txt", "shares": SHARES,
-                 "seed": SEED, "folder": lambda unit: os.path.join("rtl", unit),
+    "precoder": {"table": "mutants.tsv", "shares": SHARES, "seed": SEED,
+                 "folder": lambda unit: os.path.join("rtl", unit),
                  "test": lambda unit: f"test-{unit}", "prefix": "", "eqy": "eqy",
-                 "control_seed": CONTROL_SEED},
-    "jev": {"table": "mutants_jev.tsv", "ci_units": "ci_units_jev.txt", "shares": JEV_SHARES,
-            "seed": JEV_SEED, "folder": lambda unit: os.path.join("rtl", "jev", JEV_FOLDERS[unit]),
+                 "control_seed": CONTROL_SEED, "proof_seconds": PROOF_SECONDS},
+    "jev": {"table": "mutants_jev.tsv", "shares": JEV_SHARES, "seed": JEV_SEED,
+            "folder": lambda unit: os.path.join("rtl", "jev", JEV_FOLDERS[unit]),
             "test": lambda unit: JEV_TESTS[unit], "prefix": "jev-", "eqy": "eqy_jev",
-            "control_seed": JEV_CONTROL_SEED},
+            "control_seed": JEV_CONTROL_SEED, "proof_seconds": JEV_PROOF_SECONDS},
 }
-BLOCK = BLOCKS["precoder"]
+BLOCK_NAME = "precoder"
+BLOCK = BLOCKS[BLOCK_NAME]
 TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
-CI_UNITS = os.path.join(ROOT, "dv", "mutants", BLOCK["ci_units"])
 
 
 def select_block(name):
-    global BLOCK, TABLE, CI_UNITS
+    global BLOCK_NAME, BLOCK, TABLE
+    BLOCK_NAME = name
     BLOCK = BLOCKS[name]
     TABLE = os.path.join(ROOT, "dv", "mutants", BLOCK["table"])
-    CI_UNITS = os.path.join(ROOT, "dv", "mutants", BLOCK["ci_units"])
 
 
 # fixed operator list, tried in this order on the expression part of a line
@@ -315,6 +320,74 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+RUNNING = set()
+
+
+def descendants(root):
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found = []
+    stack = [root]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append(child)
+            stack.append(child)
+    return found
+
+
+def end_tree(root):
+    """Stop a command and every process under it, then kill them all."""
+    # eqy, sby and make start process groups of their own, which a signal to the command's group
+    # misses, so the tree is stopped first to keep it from starting more while it is collected
+    stopped = set()
+    while True:
+        tree = {root, *descendants(root)} - stopped
+        if not tree:
+            break
+        for pid in tree:
+            try:
+                os.kill(pid, signal.SIGSTOP)
+            except ProcessLookupError:
+                pass
+        stopped |= tree
+    for pid in stopped:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def run_bounded(command, timeout, **options):
+    """Run a command, and end it with every process under it at a time-out."""
+    # a time-out of subprocess.run ends only the command, and leaves its simulations or solvers
+    # running on jobs that are no longer held
+    process = subprocess.Popen(command, **options)
+    RUNNING.add(process.pid)
+    try:
+        output, errors = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        end_tree(process.pid)
+        process.communicate()
+        raise
+    finally:
+        RUNNING.discard(process.pid)
+    return subprocess.CompletedProcess(command, process.returncode, output, errors)
+
+
+def stop(number, frame):
+    for pid in list(RUNNING):
+        end_tree(pid)
+    os._exit(128 + number)
+
+
 def run_one(row, timeout):
     target = os.path.join(ROOT, "build", "mutants", BLOCK["prefix"] + row["id"])
     copy_tree(target)
@@ -333,8 +406,8 @@ def run_one(row, timeout):
     try:
         with open(log, "w") as handle:
             # -k runs every part of a test that is split into several targets
-            result = subprocess.run(["make", "-k", "-C", target, row["test"]], stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+            result = run_bounded(["make", "-k", "-C", target, row["test"]], timeout,
+                                 stdout=handle, stderr=subprocess.STDOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
     if result.returncode == 0:
@@ -345,7 +418,7 @@ def run_one(row, timeout):
     return "caught" if results else "no-build"
 
 
-def job_server():
+def make_jobs():
     """The fifo of the job server of a parallel make that runs this script, or None."""
     for word in os.environ.get("MAKEFLAGS", "").split():
         if word.startswith("--jobserver-auth=fifo:"):
@@ -353,35 +426,126 @@ def job_server():
     return None
 
 
+class Slots:
+    """Job slots, taken in turns: the job that make gave this script and its job server's tokens,
+    or a count of our own outside a parallel make."""
+
+    def __init__(self, fifo, count):
+        self.local = 1 if fifo else count
+        self.handle = os.open(fifo, os.O_RDWR | os.O_NONBLOCK) if fifo else None
+        self.turn = 0
+        self.lock = threading.Condition()
+
+    def take(self, turn, count):
+        held = []
+        with self.lock:
+            self.lock.wait_for(lambda: self.turn == turn)
+            while len(held) < count:
+                if self.local:
+                    self.local -= 1
+                    held.append(None)
+                    continue
+                token = b""
+                if self.handle is not None:
+                    try:
+                        token = os.read(self.handle, 1)
+                    except BlockingIOError:
+                        pass
+                if token:
+                    held.append(token)
+                else:
+                    # the job server gives no wakeup, so a waiting turn polls it
+                    self.lock.wait(0.2)
+            self.turn += 1
+            self.lock.notify_all()
+        return held
+
+    def give(self, held):
+        with self.lock:
+            for token in held:
+                if token is None:
+                    self.local += 1
+                else:
+                    os.write(self.handle, token)
+            self.lock.notify_all()
+
+
 # The tests by the longest mutant run measured on each, so that the longest runs start first. A
 # user mutant that stalls the core runs to the testbench's watchdog, about three minutes.
 TEST_ORDER = ["test-jev", "test-jrot", "test-user", "test-dma", "test-chol", "test-jdma", "test-jang",
               "test-lib", "test-mac", "test-ctl", "test-mem", "test-pwr"]
-OWN_JOB = threading.Lock()
 
 
-def test_rank(row):
-    return TEST_ORDER.index(row["test"]) if row["test"] in TEST_ORDER else len(TEST_ORDER)
+def status_word(row):
+    word = row.get("status", "").split(":")[0].split()
+    word = word[0] if word else ""
+    return word if word in ("proved", "waived", "open") else "caught"
 
 
-def timed_run(row, timeout, fifo):
-    # Under a parallel make each run holds one of its jobs, so the runs share the cores with the
-    # rest of that make. One run at a time takes the job that make gave this script.
-    handle = token = None
-    own = fifo is not None and OWN_JOB.acquire(blocking=False)
-    if fifo and not own:
-        handle = os.open(fifo, os.O_RDWR)
-        token = os.read(handle, 1)
+def has_proof(row):
+    return os.path.exists(os.path.join(ROOT, "dv", "mutants", BLOCK["eqy"], f"{row['id']}.eqy"))
+
+
+def work_list(rows, proofs_only):
+    """Each row's test run and proof, as (row, kind), the longest first."""
+    work = []
+    for row in rows:
+        word = status_word(row)
+        if word == "proved" or (word == "open" and has_proof(row) and not proofs_only):
+            work.append((row, "proof"))
+        if word != "proved" and not proofs_only:
+            work.append((row, "test"))
+    seconds = BLOCK["proof_seconds"]
+
+    # proofs first, a row with no measured time among the longest, then the tests
+    def rank(item):
+        row, kind = item
+        if kind == "proof":
+            return (0, -seconds.get(row["id"], 10 ** 6))
+        return (1, TEST_ORDER.index(row["test"]) if row["test"] in TEST_ORDER else len(TEST_ORDER))
+    return sorted(work, key=rank)
+
+
+def timed_work(item, turn, slots, args, proof_jobs):
+    row, kind = item
+    held = slots.take(turn, (proof_jobs or 1) if kind == "proof" else 1)
     start = time.monotonic()
     try:
-        outcome = run_one(row, timeout)
+        if kind == "proof":
+            outcome = prove_row(row, proof_jobs, args.prove_timeout)
+        else:
+            outcome = run_one(row, args.timeout)
+    except (OSError, subprocess.SubprocessError) as error:
+        outcome = f"error ({error})"
     finally:
-        if handle is not None:
-            os.write(handle, token)
-            os.close(handle)
-        if own:
-            OWN_JOB.release()
-    return row, outcome, time.monotonic() - start
+        slots.give(held)
+    return row, kind, outcome, time.monotonic() - start
+
+
+def judge(row, done):
+    """The row's count, its line of the report and whether it fails the run."""
+    word = status_word(row)
+    test, test_seconds = done.get("test", (None, 0))
+    proof, proof_seconds = done.get("proof", (None, 0))
+    if word == "proved":
+        good = proof == "proved equivalent"
+        return ("proved" if good else "failed", f"{proof} ({proof_seconds:.0f} s)", not good)
+    if test == "caught":
+        text = f"caught by {row['test']} ({test_seconds:.0f} s)"
+    elif test == "survived":
+        text = f"survived {row['test']} ({test_seconds:.0f} s)"
+    else:
+        return "failed", f"{test} in {row['test']} ({test_seconds:.0f} s)", True
+    if word == "waived":
+        if test == "caught":
+            return "stale", text + ", so its waiver is stale", False
+        return "waived", text + ", waived", False
+    if word == "open":
+        text += ", open" if test == "survived" else ", open, so its status is stale"
+        if proof is not None:
+            text += f"; its proof {proof} ({proof_seconds:.0f} s)"
+        return ("failed", text, True) if proof == "line-gone" else ("open", text, False)
+    return ("caught", text, False) if test == "caught" else ("failed", text, True)
 
 
 def run(args):
@@ -389,51 +553,56 @@ def run(args):
     if not rows:
         print("mutants: the table is empty")
         return 1
-    with open(CI_UNITS) as handle:
-        units = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
-    waived = [row for row in rows if row.get("status", "").startswith("waived")]
-    for row in waived:
-        print(f"mutant {row['id']} {row['unit']} {row['status']}")
+    failures = 0
+    waived = [row["id"] for row in rows if status_word(row) == "waived"]
     if len(waived) > 2:
-        print("mutants: more than two rows are waived")
-        return 1
-    # an open row is a known survivor, listed in the README's known issues until it is resolved
-    known = [row for row in rows if row.get("status", "").startswith("open")]
-    for row in known:
-        print(f"mutant {row['id']} {row['unit']} {row['status']}")
-    chosen = [row for row in rows
-              if row["unit"] in units and row not in waived and row not in known]
+        print(f"mutants ({BLOCK_NAME}): rows {', '.join(waived)} are waived, "
+              "and at most two may be")
+        failures += 1
+    chosen = rows
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids]
-    # a proof takes minutes, so by default a proved row only has its line and its equivalence
-    # job checked; --prove runs the proof again, as make mutants-prove does
-    proved = [row for row in chosen if row.get("status", "").startswith("proved")]
-    chosen = [row for row in chosen if row not in proved]
-    chosen.sort(key=test_rank)
-    failures = 0
-    for row in proved:
-        if args.prove:
-            outcome = prove_row(row, args.jobs, args.prove_timeout)
-            good = outcome == "proved equivalent"
-        else:
-            outcome = proof_on_record(row)
-            good = outcome == "proof on record"
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
-        if not good:
-            failures += 1
-    if not chosen and not proved:
-        print("mutants: no row belongs to a unit listed for CI")
+        missing = sorted(set(args.ids) - {row["id"] for row in chosen})
+        if missing:
+            print(f"mutants ({BLOCK_NAME}): no row {', '.join(missing)}")
+            return 1
+    if args.prove:
+        chosen = [row for row in chosen if status_word(row) == "proved"]
+    if not chosen:
+        print(f"mutants ({BLOCK_NAME}): no row to run")
         return 1
-    fifo = job_server()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda row: timed_run(row, args.timeout, fifo), chosen)
-        for row, outcome, seconds in outcomes:
-            print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} "
-                  f"({seconds:.0f} s)")
-            if outcome != "caught":
-                failures += 1
-    total = len(chosen) + len(proved)
-    print(f"mutants: {total - failures} passed, {failures} failed")
+
+    # Under a parallel make each run holds one of its jobs, and a proof's own make takes a further
+    # job of that make for each job of the proof beyond the first, so the proofs and tests share
+    # one pool. Outside one, a proof holds as many slots as it runs jobs.
+    fifo = make_jobs()
+    proof_jobs = None if fifo else min(args.proof_jobs, args.jobs)
+    slots = Slots(fifo, args.jobs)
+    work = work_list(chosen, args.prove)
+    left = {row["id"]: sum(item[0] is row for item in work) for row in chosen}
+    results = {row["id"]: {} for row in chosen}
+    counts = dict.fromkeys(["caught", "proved", "waived", "stale", "open", "failed"], 0)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(work)) as pool:
+        futures = [pool.submit(timed_work, item, turn, slots, args, proof_jobs)
+                   for turn, item in enumerate(work)]
+        for future in concurrent.futures.as_completed(futures):
+            row, kind, outcome, seconds = future.result()
+            results[row["id"]][kind] = (outcome, seconds)
+            left[row["id"]] -= 1
+            if left[row["id"]]:
+                continue
+            count, text, failed = judge(row, results[row["id"]])
+            counts[count] += 1
+            failures += failed
+            print(f"mutant {BLOCK['prefix']}{row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"{text}", flush=True)
+
+    control = sum(row["kind"] == "control" for row in chosen)
+    stale = f", {counts['stale']} waived (caught, stale)" if counts["stale"] else ""
+    print(f"mutants ({BLOCK_NAME}): {len(chosen)} rows, {control} control: "
+          f"{counts['caught']} caught, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived (survived){stale}, {counts['open']} open; "
+          f"{failures} failed", flush=True)
     return 1 if failures else 0
 
 
@@ -441,16 +610,6 @@ def named_jobs(row):
     """The row's equivalence job and every job of the row that its status names."""
     found = re.findall(rf"\b{row['id']}(?:_\w+)?\.(?:eqy|sby)\b", row.get("status", ""))
     return sorted(set(found) | {f"{row['id']}.eqy"})
-
-
-def proof_on_record(row):
-    """A proved row still names a line that stands in the tree and its committed jobs."""
-    for name in named_jobs(row):
-        if not os.path.exists(os.path.join(ROOT, "dv", "mutants", BLOCK["eqy"], name)):
-            return f"not proved (no job {name})"
-    with open(os.path.join(ROOT, row["file"])) as handle:
-        lines = handle.read().split("\n")
-    return "line-gone" if locate(lines, row) is None else "proof on record"
 
 
 def prove(args):
@@ -500,17 +659,27 @@ def prove_row(row, jobs, timeout):
         if outcome != "PASS":
             return f"not proved ({name} {outcome})"
     for name in [name for name in others if name.endswith(".sby")]:
-        outcome = prove_assumption(target, name, timeout)
+        outcome = prove_assumption(target, name, jobs, timeout)
         if outcome != "PASS":
             return f"not proved ({name} {outcome})"
     return "proved equivalent"
 
 
+def proof_environment(jobs):
+    """With a job count, keep the proof's make and solvers off the job server of a make that
+    runs this script; without one, let them take its jobs."""
+    if jobs is None:
+        return dict(os.environ)
+    return {key: value for key, value in os.environ.items()
+            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def prove_equivalence(target, name, jobs, timeout):
     """Run one equivalence job of a row on its gold and gate copies."""
+    command = ["eqy", "-f", name] + (["-j", str(jobs)] if jobs else [])
     try:
-        result = subprocess.run(["eqy", "-f", name, "-j", str(jobs)], cwd=target,
-                                capture_output=True, text=True, timeout=timeout)
+        result = run_bounded(command, timeout, cwd=target, stdout=subprocess.PIPE,
+                             stderr=subprocess.PIPE, text=True, env=proof_environment(jobs))
     except subprocess.TimeoutExpired:
         return "timeout"
     with open(os.path.join(target, name[:-len(".eqy")] + ".log"), "w") as handle:
@@ -521,15 +690,15 @@ def prove_equivalence(target, name, jobs, timeout):
     return "PASS"
 
 
-def prove_assumption(target, name, timeout):
+def prove_assumption(target, name, jobs, timeout):
     """Run a SymbiYosys proof of an assumption that the row's equivalence job rests on."""
     # a bounded run passes with the same status word, so only a job in prove mode counts
     with open(os.path.join(target, name)) as handle:
         if not re.search(r"^mode\s+prove\s*$", handle.read(), re.MULTILINE):
             return "not in prove mode"
     try:
-        result = subprocess.run(["sby", "-f", name], cwd=target, capture_output=True, text=True,
-                                timeout=timeout)
+        result = run_bounded(["sby", "-f", name], timeout, cwd=target, stdout=subprocess.PIPE,
+                             stderr=subprocess.PIPE, text=True, env=proof_environment(jobs))
     except subprocess.TimeoutExpired:
         return "timeout"
     with open(os.path.join(target, name[:-len(".sby")] + ".log"), "w") as handle:
@@ -556,7 +725,9 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--prove-timeout", type=int, default=1800)
-    run_parser.add_argument("--prove", action="store_true")
+    run_parser.add_argument("--proof-jobs", type=int, default=2)
+    run_parser.add_argument("--prove", action="store_true",
+                            help="run only the proofs of the proved rows")
     add_parser = sub.add_parser("add")
     add_parser.add_argument("line", metavar="FILE:LINE")
     prove_parser = sub.add_parser("prove")
@@ -565,6 +736,10 @@ def main():
     prove_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     select_block(args.block)
+
+    # an interrupted run ends every process under its runs
+    signal.signal(signal.SIGINT, stop)
+    signal.signal(signal.SIGTERM, stop)
     return {"draw": draw, "run": run, "prove": prove, "add": add}[args.command](args)
 
 
