@@ -230,9 +230,18 @@ text, the make target that must catch them and their status. The first draw left
 in control logic, so a later draw (``mutants.py draw --control 2 lib mac pwr ctl dma``, on a
 seed of its own) added two rows on control lines, drawn in one ``shuf`` over the lines of those
 units. Row 40, which drops the solver's saturation flag, was chosen rather than drawn and added
-with ``mutants.py add FILE:LINE``, which applies the same fixed list of operators. ``make mutants`` applies each row of a unit listed in ``dv/mutants/ci_units.txt`` to its
-own copy of the tree under ``build/mutants`` and runs that target, which must fail. At most two
-rows are waived, each with its reason. An open row is a known survivor.
+with ``mutants.py add FILE:LINE``, which applies the same fixed list of operators.
+
+``make mutants`` runs every row of both tables. Each row other than a proved one is applied to
+its own copy of the tree under ``build/mutants`` and its target is run. A caught row must fail
+that target. A waived row is expected to survive, and one that is caught is reported as a stale
+waiver without failing the run. At most two rows of a table are waived, each with its reason, and
+a third fails the run. An open row is a known survivor (see the README's known issues), which is
+run and reported but does not fail the run. A row whose line is gone or whose copy does not build
+fails the run, and the table must then be corrected. Each table closes with a count line, for
+example::
+
+   mutants (precoder): 34 rows, 17 control: 26 caught, 5 proved equivalent, 2 waived (survived), 1 open; 0 failed
 
 The Jacobi engine has 30 rows of its own in ``dv/mutants/mutants_jev.tsv``, drawn by
 ``mutants.py --block jev draw`` on a seed of its own from the folders of its units under
@@ -249,17 +258,17 @@ are caught by ``test-jdma``.
 declaration, which the draw leaves out. Shared modules that a unit's file list names from the
 precoder's folders are left out of its lines. Each row names the test that reaches its unit:
 ``test-jang``, ``test-jrot`` for the sweep core, ``test-jdma`` for ``ust_jdma`` and ``ust_jctl``,
-and ``test-jev`` for ``ust_jout``, which has no testbench of its own. ``make mutants`` runs both
-tables, the engine's rows of the units listed in ``dv/mutants/ci_units_jev.txt``, each on its own
-copy under ``build/mutants/jev-ID``, and its proofs, if any, live in ``dv/mutants/eqy_jev``.
+and ``test-jev`` for ``ust_jout``, which has no testbench of its own. The engine's rows run on
+copies under ``build/mutants/jev-ID``, and its proofs live in ``dv/mutants/eqy_jev``.
 
 A row whose fault no test can see is proved equivalent with eqy instead.
 ``dv/mutants/mutants.py prove ID`` runs ``dv/mutants/eqy/ID.eqy`` on a copy of the RTL and a
 mutated copy, by k-induction through the SymbiYosys strategy, together with the row's other jobs
-(``ID_*.eqy`` and ``ID_*.sby``). ``make mutants`` checks that every proved row still names its
-line and that ``ID.eqy`` and every job named in its status are committed.
-``make mutants-prove`` runs the proofs again, which takes minutes a row and stays outside CI. A
-proof covers the outputs of a module that encloses the fault. Where the design holds an
+(``ID_*.eqy`` and ``ID_*.sby``). ``make mutants`` runs the proof of every proved row, and a proved
+row passes only if every one of its jobs passes. It also runs the jobs of an open row that has
+``ID.eqy`` and reports their outcome. A proof takes minutes, so the proofs start before the test
+runs, the longest first, and take their jobs from the same pool as the test runs.
+``make mutants-prove`` runs the proofs of the proved rows of both tables alone. A proof covers the outputs of a module that encloses the fault. Where the design holds an
 assumption at that module's ports, a proof wrapper in ``dv/mutants/eqy`` drops or replaces every
 input that breaks it, so the proof covers every input sequence that meets it.
 
