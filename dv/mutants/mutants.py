@@ -323,17 +323,27 @@ def locate(lines, row):
 RUNNING = set()
 
 
-def descendants(root):
-    children = {}
+def processes():
+    """Each process's parent, state and name."""
+    table = {}
     for entry in os.listdir("/proc"):
         if not entry.isdigit():
             continue
         try:
             with open(f"/proc/{entry}/stat") as handle:
-                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
-        except (OSError, IndexError, ValueError):
+                text = handle.read()
+            name = text[text.index("(") + 1:text.rindex(")")]
+            state, parent = text[text.rindex(")") + 1:].split()[:2]
+            table[int(entry)] = (int(parent), state, name)
+        except (OSError, ValueError):
             continue
-        children.setdefault(parent, []).append(int(entry))
+    return table
+
+
+def descendants(root, table):
+    children = {}
+    for pid, (parent, _, _) in table.items():
+        children.setdefault(parent, []).append(pid)
     found = []
     stack = [root]
     while stack:
@@ -343,26 +353,45 @@ def descendants(root):
     return found
 
 
-def end_tree(root):
+def signal_all(pids, number):
+    for pid in pids:
+        try:
+            os.kill(pid, number)
+        except ProcessLookupError:
+            pass
+
+
+def kill_tree(root):
     """Stop a command and every process under it, then kill them all."""
     # eqy, sby and make start process groups of their own, which a signal to the command's group
     # misses, so the tree is stopped first to keep it from starting more while it is collected
     stopped = set()
     while True:
-        tree = {root, *descendants(root)} - stopped
+        tree = {root, *descendants(root, processes())} - stopped
         if not tree:
             break
-        for pid in tree:
-            try:
-                os.kill(pid, signal.SIGSTOP)
-            except ProcessLookupError:
-                pass
+        signal_all(tree, signal.SIGSTOP)
         stopped |= tree
-    for pid in stopped:
-        try:
-            os.kill(pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
+    signal_all(stopped, signal.SIGKILL)
+
+
+def end_tree(root):
+    """End a command and every process under it, from the leaves up."""
+    # A killed make keeps the jobs that it took from the job server of the make above, so each
+    # make is left to end on its failed jobs. A process is killed only once it has no children,
+    # as those of a killed process would leave the tree and run on.
+    deadline = time.monotonic() + 60
+    while time.monotonic() < deadline:
+        table = processes()
+        tree = [pid for pid in [root] + descendants(root, table)
+                if pid in table and table[pid][1] != "Z"]
+        if not tree:
+            return
+        parents = {table[pid][0] for pid in tree}
+        signal_all([pid for pid in tree if pid not in parents and table[pid][2] != "make"],
+                   signal.SIGKILL)
+        time.sleep(0.2)
+    kill_tree(root)
 
 
 def run_bounded(command, timeout, **options):
@@ -384,7 +413,7 @@ def run_bounded(command, timeout, **options):
 
 def stop(number, frame):
     for pid in list(RUNNING):
-        end_tree(pid)
+        kill_tree(pid)
     os._exit(128 + number)
 
 
