@@ -268,7 +268,9 @@ mutated copy, by k-induction through the SymbiYosys strategy, together with the 
 row passes only if every one of its jobs passes. It also runs the jobs of an open row that has
 ``ID.eqy`` and reports their outcome. A proof takes minutes, so the proofs start before the test
 runs, the longest first, and take their jobs from the same pool as the test runs.
-``make mutants-prove`` runs the proofs of the proved rows of both tables alone. A proof covers the outputs of a module that encloses the fault. Where the design holds an
+``make mutants-prove`` runs the proofs of the proved rows of both tables alone.
+
+A proof covers the outputs of a module that encloses the fault. Where the design holds an
 assumption at that module's ports, a proof wrapper in ``dv/mutants/eqy`` drops or replaces every
 input that breaks it, so the proof covers every input sequence that meets it.
 
