@@ -573,6 +573,8 @@ def judge(row, done):
         text += ", open" if test == "survived" else ", open, so its status is stale"
         if proof is not None:
             text += f"; its proof {proof} ({proof_seconds:.0f} s)"
+        if proof == "proved equivalent":
+            text += ", so the row can be recorded as proved"
         return ("failed", text, True) if proof == "line-gone" else ("open", text, False)
     return ("caught", text, False) if test == "caught" else ("failed", text, True)
 
