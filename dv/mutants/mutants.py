@@ -42,8 +42,8 @@ JEV_TESTS = {"jang": "test-jang", "jout": "test-jev", "jseq": "test-jrot", "jrot
              "jmem": "test-jrot", "jctl": "test-jdma", "jdma": "test-jdma"}
 
 # each row's proof by its last measured time with two jobs, so that the longest start first
-PROOF_SECONDS = {"5": 360, "12": 386, "30": 1800, "31": 1473, "32": 62, "37": 422}
-JEV_PROOF_SECONDS = {"1": 160, "4": 36}
+PROOF_SECONDS = {"5": 360, "6": 405, "10": 277, "12": 386, "30": 188, "31": 149, "32": 62, "37": 422}
+JEV_PROOF_SECONDS = {"1": 160, "4": 36, "15": 261}
 
 BLOCKS = {
     "precoder": {"table": "mutants.tsv", "shares": SHARES, "seed": SEED,
