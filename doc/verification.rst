@@ -241,7 +241,7 @@ run and reported but does not fail the run. A row whose line is gone or whose co
 fails the run, and the table must then be corrected. Each table closes with a count line, for
 example::
 
-   mutants (precoder): 34 rows, 17 control: 26 caught, 5 proved equivalent, 2 waived (survived), 1 open; 0 failed
+   mutants (precoder): 34 rows, 17 control: 26 caught, 8 proved equivalent, 0 waived (survived), 0 open; 0 failed
 
 The Jacobi engine has 30 rows of its own in ``dv/mutants/mutants_jev.tsv``, drawn by
 ``mutants.py --block jev draw`` on a seed of its own from the folders of its units under
@@ -263,7 +263,8 @@ copies under ``build/mutants/jev-ID``, and its proofs live in ``dv/mutants/eqy_j
 
 A row whose fault no test can see is proved equivalent with eqy instead.
 ``dv/mutants/mutants.py prove ID`` runs ``dv/mutants/eqy/ID.eqy`` on a copy of the RTL and a
-mutated copy, by k-induction through the SymbiYosys strategy, together with the row's other jobs
+mutated copy, through the SymbiYosys strategy (k-induction, or property-directed reachability
+where the row says so), together with the row's other jobs
 (``ID_*.eqy`` and ``ID_*.sby``). ``make mutants`` runs the proof of every proved row, and a proved
 row passes only if every one of its jobs passes. It also runs the jobs of an open row that has
 ``ID.eqy`` and reports their outcome. A proof takes minutes, so the proofs start before the test
@@ -289,8 +290,19 @@ input that breaks it, so the proof covers every input sequence that meets it.
        off as in ``ust_mem``
      - ``rd0_data``, on the lanes read in the cycle before
      - proved
+   * - 6
+     - ``ust_mem`` of the large build, with the blocks below it kept as black boxes
+     - none, with reset free in every cycle
+     - all, and every input of the blocks below
+     - proved
+   * - 10
+     - ``ust_mac_seq`` of the large build
+     - none
+     - all, with ``mac_mems_minor`` compared only while ``mac_mems_req`` is high
+     - proved
    * - 30, 31
-     - ``ust_chol_slots`` (31 with its RAMs flattened in), on a build of four rows
+     - ``ust_chol_slots`` (30 with each RAM proved as a module of its own, 31 with its RAMs
+       flattened in), on a build of four rows
      - none
      - all
      - proved
@@ -353,7 +365,9 @@ prove ID`` in the same way.
      - proved
 
 Each proved job was also run on a copy made to fail (a mutant that changes a lane the mask writes,
-a proof without the rule it rests on, for engine row 4 the bound lowered to 206, and for engine
+a proof without the rule it rests on, for row 6 trackers that reset to one, for row 10 a request
+that resets high, for rows 30 and 31 a default read enable that is also high, an owned slot's read
+address inverted or a RAM read register that loads with its enable low, for engine row 4 the bound lowered to 206, and for engine
 row 15 the slice-0 register loaded from slice 1, the half register also loaded between beats, the
 dot-product valid pipe left out of reset, results compared from cycle 0, a one-slice result taken
 from the slice-0 register, or a column shape free at every column boundary), and each of those
@@ -362,6 +376,19 @@ row text in ``mutants.tsv`` names every such copy. Rows 5, 12 and 37 compare dat
 lanes that a mask writes, and that ``ust_mem`` writes a lane and ``ust_mac_power`` sums it only
 under its mask bit was read in the RTL, not proved. ``ust_ctl`` does present an L above L_max
 while it retires a rejected job, so the assumption of row 12 cannot be widened to every cycle.
+Row 10 compares the minor address field of the array's second read port only while its request is
+high. That ``ust_mac`` and ``ust_top`` pass the field to ``ust_mem`` unchanged, and that ``ust_mem``
+uses it only under that request, was read in the RTL, not proved.
+
+Rows 6 and 10 change reset values. The SymbiYosys strategy turns each flop with an asynchronous
+reset into one with a synchronous reset, and ``rst_n`` stays a free input, so reset can come in
+any cycle. The register with the changed reset value, and the registers that carry its effect,
+are left unmatched, so they sit in one partition with the outputs they drive. In row 6 that
+partition holds both flag pipelines of the V trackers, and shows that the extra clear after reset
+lands on a tracker that reset has left at zero, with no write in flight. Row 6 runs by
+property-directed reachability, because k-induction took minutes on each wide read data register.
+Rows 30 and 31 first try one step of induction on each partition and take five steps only where
+one leaves a partition open.
 
 Engine row 15 runs by property-directed reachability (``abc pdr``) with x-propagation off. Only
 the ports of ``wrap_jgram`` are matched, so each side keeps its own column order and its own value
@@ -386,10 +413,101 @@ register, which the mutant overwrites in one-slice columns.
 
 Each proof holds for the build it ran on. The facts that carry it to both builds were read in the
 RTL, not proved. The GRAM region of the large build is the only region of either build with the
-diagonal layout, and no other region uses the line that row 5 changes. Rows 30 and 31 change the
+diagonal layout, and no other region uses the line that row 5 changes. Rows 6 and 10 change a
+reset value. Rows 30 and 31 change the
 read address of a slot that no probe owns, whose read enable is then low, and row 32 the default
 pick of the retiring probe, which every finishing probe overwrites and which is used only with the
 retire condition. None of these lines depends on the build constants.
+
+Rows that left or changed
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row leaves a table only when its fault does not build or its line is gone, and a later draw
+then adds a row under the next free number. A line is gone when no line of its file holds the
+row's old text. The history of both tables was read from the first draw on, and every row that
+left as caught was applied again to the RTL of the commit before the one that removed its line
+and run against that commit's target, which first passed without the fault. Each of them is
+still caught there. No row has come back into a table, because no row left as a survivor whose
+fault can be put on a line of this RTL. The table below lists every row that left or whose fault
+was moved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block, row
+     - line and fault
+     - what happened
+     - outcome
+   * - precoder 1
+     - ``ust_fp_rsqrt.v``, ``rsqrt_exp_norm = rsqrt_exp_s5 + 1;``, ``+`` to ``-``
+     - Left before any outcome was recorded. Its line set the exponent in the normalization
+       branch for an interpolated value of 2^30 or more, which no input reaches. The branch was
+       removed from the RTL, and the table generator now checks that the value lies inside
+       (2^29, 2^30) for every mantissa. No line of this RTL does that job, so the row cannot
+       come back.
+     - survives ``test-lib`` on the RTL it was drawn on, run again for this record; equivalent
+       there by the generator's evaluation of every input, not by a tool proof
+   * - precoder 9
+     - ``ust_mac.v``, generate loop header ``lane = lane + 1`` to ``lane - 1``
+     - Left before any outcome was recorded, when the draw began to leave out loop headers. Its
+       line still stands.
+     - does not build (the loop never ends), on the RTL it was drawn on and on this RTL, so it
+       stays out
+   * - precoder 2
+     - ``ust_fp_log2.v``, ``log_inner_s3 <= log_c1_s2 + log_quad_top;``, ``+`` to ``-``
+     - line removed when the log2 multiplies were rebalanced, replaced by row 13
+     - caught, and caught again
+   * - precoder 19, 21
+     - ``ust_dma.v``, the read-done term (``&&`` to ``||``) and the column select of a load
+       (``!=`` to ``==``)
+     - lines removed when the DMA was given independent read and write streams, replaced by
+       rows 34 and 37
+     - caught, and caught again
+   * - precoder 24, 25 and the first row 34
+     - three instructions of ``ust_user_prog.v`` (``|`` to ``&`` in their flags)
+     - lines gone when the ROM address was widened and the program reworked, replaced by rows
+       34, 35 and 36. The instruction of row 24 stood at a new address until a later rework
+       removed it.
+     - caught, and caught again
+   * - precoder 29
+     - ``ust_pwr.v``, the positive test of a wide value (``!=`` to ``==``)
+     - function removed when the search moved to the extended range, replaced by row 42
+     - caught, and caught again
+   * - precoder 8
+     - ``ust_mac_power.v``, the first-part select of the power accumulator (``==`` to ``!=``)
+     - its line was removed when the selects were decoded a cycle ahead, and the same fault was
+       put on the line that now forms the select
+     - caught on the line as drawn and on its new line, both run again for this record
+   * - precoder 28
+     - ``ust_pwr.v``, the upper quarter point of the bracket (``+`` to ``-``)
+     - its line was removed when the quarter point was split into a carry-save row and one add,
+       and the same fault was put on the line that now sets the probe
+     - caught on the line as drawn and on its new line, both run again for this record
+   * - precoder 34, 37
+     - ``ust_dma_load.v``
+     - drawn as rows 34 and 35 beside a parallel draw that used the same numbers, and numbered
+       34 and 37 when the two were joined; rows 18, 20, 34 and 37 moved with their unchanged
+       text from ``ust_dma.v`` to the files of its two streams
+     - unchanged
+   * - engine 10
+     - ``ust_jout_acc.v``, ``aligned(acc_sigma_f, acc_base, 1'b1)``, ``1'b1`` to ``1'b0``
+     - line removed when the bump select of the prefix sums moved behind its adds, replaced by
+       row 31
+     - caught, and caught again
+   * - engine 21 to 23
+     - ``ust_jctl_regs.v``, three control lines
+     - file removed when the engine took the precoder's register block, replaced by rows 32 to 34
+     - caught, and caught again (row 23 by the checker property that holds write ready low in
+       reset, with every test passing)
+   * - engine 24
+     - ``ust_jctl_seq.v``
+     - its test changed from ``test-jdma``, which it survived, to ``test-jev``
+     - caught by ``test-jev``
+
+Rows 8 and 28 kept their status when their fault moved, with no run on the new line until the
+runs for this record. Every row that was ever waived or open is still in its table. Precoder rows
+6 and 10, once waived, and row 30, once open, are now proved equivalent, as is engine row 15, once
+open. Engine rows 20 and 25 are still waived.
 
 Formal proofs
 -------------
