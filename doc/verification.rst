@@ -445,8 +445,9 @@ was moved.
        removed from the RTL, and the table generator now checks that the value lies inside
        (2^29, 2^30) for every mantissa. No line of this RTL does that job, so the row cannot
        come back.
-     - survives ``test-lib`` on the RTL it was drawn on, run again for this record; equivalent
-       there by the generator's evaluation of every input, not by a tool proof
+     - survives ``test-lib`` on the RTL it was drawn on, run for this record; equivalent there
+       by an evaluation of the quadratic over every input in the widths of the RTL, not by a
+       tool proof
    * - precoder 9
      - ``ust_mac.v``, generate loop header ``lane = lane + 1`` to ``lane - 1``
      - Left before any outcome was recorded, when the draw began to leave out loop headers. Its
