@@ -622,32 +622,47 @@ passes over V, first by 2^e and then by f 2^-e, where e is half the unbiased bin
 rounded toward zero. Both factors are wide values. The first pass is exact except that parts
 below 2^-126 flush to zero, and only the second rounds.
 
-Two quantities are held scaled by a power of two, so that the values the block forms stay near
-one wherever the job's channel, noise and budget lie in their ranges. Because every such factor
-is a power of two, the results are those of the unscaled formulas, bit for bit, except where a
-value, scaled or not, leaves the wide range.
+Three quantities are held scaled by a power of two, so that the values the block forms stay
+near one wherever the job's channel, noise, weights and budget lie in their ranges. Because every
+such factor is a power of two, the results are those of the unscaled formulas, bit for bit, except
+where a value, scaled or not, leaves the wide range.
 
-- User k's rows of HV are multiplied by 2^-s_k and sigma_k^2 by 2^-2s_k as they enter step 2,
-  and T_k is multiplied by 2^-s_k as step 4 reads it. With e_k the unbiased exponent of sigma_k^2
-  and h_k the largest unbiased exponent among the nonzero real and imaginary parts of user k's
-  N_k rows of HV, as held in the wide format, over all L layers of the job,
+- User k's rows of HV are multiplied by 2^-s_k and sigma_k^2 by 2^-2s_k as they enter step 2.
+  With e_k the unbiased exponent of sigma_k^2 and h_k the largest unbiased exponent among the
+  nonzero real and imaginary parts of user k's N_k rows of HV, as held in the wide format, over
+  all L layers of the job,
 
-  s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)),
+  s_k = min(max(min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)), h_k - 60),
+  floor((e_k + 126) / 2)),
 
-  where the term h_k + 4 is left out when every part is zero. Z_k, W_k, C_k, D_k and the rate are
-  unchanged, and the factored matrix is R'_k 2^-2s_k. The scaled noise power lies in
-  [2^-100, 4), so a product of scaled parts that flushes is below 2^-26 times the scaled noise
-  power. Unless the last term sets s_k, every scaled part of HV is below 2^-3 in magnitude and
-  every diagonal entry of the scaled R'_k is below 5. The last term sets s_k only when the square
-  of the largest part exceeds 2^90 sigma_k^2. No value of step 2 saturates while W_k is below
-  2^125, W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2, sqrt(alpha_k) W_k
-  is below 2^127, alpha_k is below 2^28 where the last term sets s_k, and no pivot is replaced.
-  Beyond that, values saturate by the rules above. A pivot of the scaled R'_k that
+  where the terms h_k + 4 and h_k - 60 are left out when every part is zero. Z_k, W_k, C_k, D_k
+  and the rate are unchanged, and the factored matrix is R'_k 2^-2s_k. The first two terms put
+  the scaled noise power below 4 and every scaled part below 2^-3 in magnitude, so every diagonal
+  entry of the scaled R'_k is below 5. Where they would take the scaled noise power below
+  2^-100, which needs the square of the largest part above 2^90 sigma_k^2, the third term keeps
+  it at or above 2^-100, so a product of scaled parts that flushes is below 2^-26 times the
+  scaled noise power. Where the square of the largest part exceeds about 2^222 sigma_k^2 that
+  would take a scaled part to 2^61 or above, and the fourth term keeps every scaled part below 2^61, so every
+  diagonal entry of the scaled R'_k is below 2^127. The scaled noise power then lies between
+  2^-126 and 2^-100, which the last term keeps, and a product of scaled parts that flushes is
+  below 2^-126 only. The scaled noise power therefore lies in [2^-126, 4) for every job.
+- The weight alpha_k enters step 2 as alpha_k 4^-a_k, with a_k = floor(f_k / 2) for f_k the
+  unbiased exponent of alpha_k, so that it lies in [1, 4). T_k is held as T_k 2^(s_k - a_k) and
+  multiplied by 2^(a_k - s_k) as step 4 reads it, and D_k is held as D_k 2^-a_k and multiplied
+  by 2^a_k as the solver reads it, together with the factor 2^c below. The rate is weighted by
+  alpha_k itself. Every held entry of T_k and D_k lies below 2^65 in magnitude.
+- Unless the last term sets s_k, every diagonal entry of the scaled R'_k is below 2^127. Where
+  it does, s_k is zero or above, so the scaled R'_k is no larger than R'_k. No value of step 2
+  saturates while W_k is below 2^125, every diagonal entry of R'_k is below 2^127, no pivot is
+  replaced and, for a single-stream user among the last two users of the job, which the user unit
+  finishes one at a time, the product p W_k of the last pivot p of the scaled R'_k
+  (sigma_k^2 2^-2s_k where the user has fewer than four rows) and W_k is below 2^127. That
+  product stays below 2^127 while W_k is below 2^124 and the first two terms set s_k, and while
+  W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2 and the third term sets
+  it. Beyond that range values saturate by the rules above. A pivot of the scaled R'_k that
   saturates sets NUMERIC (Status word), and its reciprocal square root is +0, as for any
-  saturated value. That happens only where the largest diagonal entry of R'_k exceeds
-  2^226 sigma_k^2. A single-stream user beyond the range above can also saturate a product that
-  the unit forms for T_k alone, which then sets NUMERIC too and leaves T_k zero. At the bottom of
-  the range, T_k is held as T_k 2^s_k, which flushes where it lies below 2^-126.
+  saturated value. A saturated p W_k sets NUMERIC too and leaves T_k zero. An entry of T_k
+  flushes to zero where it lies below 2^-126 as held.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
   P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
   P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
