@@ -646,11 +646,12 @@ where a value, scaled or not, leaves the wide range.
   diagonal entry of the scaled R'_k is below 2^127. The scaled noise power then lies between
   2^-126 and 2^-100, which the last term keeps, and a product of scaled parts that flushes is
   below 2^-126 only. The scaled noise power therefore lies in [2^-126, 4) for every job.
-- The weight alpha_k enters step 2 as alpha_k 4^-a_k, with a_k = floor(f_k / 2) for f_k the
-  unbiased exponent of alpha_k, so that it lies in [1, 4). T_k is held as T_k 2^(s_k - a_k) and
-  multiplied by 2^(a_k - s_k) as step 4 reads it, and D_k is held as D_k 2^-a_k and multiplied
-  by 2^a_k as the solver reads it, together with the factor 2^c below. The rate is weighted by
-  alpha_k itself. Every held entry of T_k and D_k lies below 2^65 in magnitude.
+- The weight alpha_k enters step 2 as alpha_k 4^-a_k, with a_k = floor(f_k / 2) + 1 for f_k the
+  unbiased exponent of alpha_k, so that it lies in [1/4, 1) and a product with its square root
+  is never larger than the other factor. T_k is held as T_k 2^(s_k - a_k) and multiplied by
+  2^(a_k - s_k) as step 4 reads it, and D_k is held as D_k 2^-a_k and multiplied by 2^a_k as the
+  solver reads it, together with the factor 2^c below. The rate is weighted by alpha_k itself.
+  Within the range below, every held entry of T_k and D_k lies below 2^65 in magnitude.
 - Unless the last term sets s_k, every diagonal entry of the scaled R'_k is below 2^127. Where
   it does, s_k is zero or above, so the scaled R'_k is no larger than R'_k. No value of step 2
   saturates while W_k is below 2^125, every diagonal entry of R'_k is below 2^127, no pivot is
@@ -661,8 +662,9 @@ where a value, scaled or not, leaves the wide range.
   W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2 and the third term sets
   it. Beyond that range values saturate by the rules above. A pivot of the scaled R'_k that
   saturates sets NUMERIC (Status word), and its reciprocal square root is +0, as for any
-  saturated value. A saturated p W_k sets NUMERIC too and leaves T_k zero. An entry of T_k
-  flushes to zero where it lies below 2^-126 as held.
+  saturated value. A saturated p W_k sets NUMERIC too and leaves T_k zero. A value that lies
+  below 2^-126 as held flushes to zero with no flag, even where the quantity it stands for is in
+  range: an entry of the held T_k, a part of HV scaled by 2^-s_k, or a product of scaled parts.
 - The solver takes D multiplied by 2^c, with c = -floor(e_P / 2) for e_P the unbiased exponent of
   P, so Y and X are held multiplied by 2^c and p by 2^2c, and the search compares them with
   P 2^2c, which lies in [1, 4). mu, the bounds and every decision of the search are unchanged,
