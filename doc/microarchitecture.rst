@@ -298,16 +298,17 @@ replaced by the scaled sigma_k^2 as it leaves the core's adder, and a pivot that
 Either sets ``user_numeric``. Only the second to fourth pivots can be replaced, because the first is
 always positive (interface specification, "Iteration i"), but all four are tested for saturation.
 The first pivot is recognised as the sum written to register R00, which no other instruction writes.
-The lone form forms NUM = p_3 W_k from the last pivot p_3 of the scaled R'. Wherever the
-interface specification keeps the values of step 2 in range ("Number formats"), NUM stays in range
-too. When the last term does not set s_k, p_3 is below 5 and W_k below 2^125. When it does, the
-scaled noise power is below 2^-98, so NUM is below 2^224 sigma_k^2 2^-2s_k and thus below 2^126.
-Beyond that range NUM can saturate while W_k, L_k, Z_k and T_k lie in range, and T_k is then lost.
-The lone form multiplies p_3 g_3 by sqrt(alpha_k) before rsqrt(NUM) does, so that its leading T
-entries are sqrt(alpha_k / W_k) conj(u_q), as in the group form, and no product holds
-sqrt(alpha_k) times a row of u. Its NUM sum carries column 1 in the program word, and a saturated result of an add so marked also sets
-``user_numeric``. Scaling p_3 and x_3 by a power of two in the program would keep T_k, but it adds
-14 cycles to the lone form, more than the tail after the last HV pass allows. T and D may be read
+The lone form forms NUM = p_3 W_k from the last pivot p_3 of the scaled R', so that rsqrt(NUM)
+does not wait for rsqrt(p_3). Its sum carries column 1 in the program word, and a saturated result
+of an add so marked also sets ``user_numeric``, because T_k is then lost (the interface
+specification states where, in "Number formats"). The lone form sums W_k itself as
+(1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |z_3|^2 from the scaled z_3, not from |x_3|^2 g_3^2, because
+g_3^2 = 1/p_3 flushes where p_3 passes 2^126. The group form takes c = W21 / W22 as (W21 h22) h22
+with h22 = rsqrt(W22) for the same reason. The cores take the square root of the weight from
+alpha_k 4^-a_k, which the core loads into register SQA with the fraction of alpha_k and the biased
+exponent 125 or 126, whichever has the parity of alpha_k's own. That root lies in [1/2, 1), so no
+product with it exceeds its other factor, and register ALPHA keeps alpha_k for the weighted rate.
+T and D may be read
 from the ``user_done`` cycle on. ``ust_user`` first looks at ``mac_hv_rows`` two cycles after its
 start, by which time ``ust_mac`` has cleared the count.
 
@@ -345,8 +346,9 @@ and adds nothing, and a saturated part has exponent 255 and counts as 2^128. The
 compared four at a time, each with every other, so that three levels of one compare and a select
 cover the 2 L_max parts and the register. In the cycle that ends the load, after the last row is
 captured, both users' -s_k are formed from H and the exponent E of sigma_k^2. With c = ceil(E / 2)
-the three terms of s_k are c - 64, H - 123 and c - 14, so the shift is a compare of H with c + 59 and
-c + 109 and a select of three differences.
+the five terms of s_k are c - 64, H - 123, c - 14, H - 187 and c - 1. Each sets s_k in turn as H
+rises past c + 59, c + 109, c + 173 and c + 186, so the shift is four compares of H and a select
+of five differences.
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +362,7 @@ c + 109 and a select of three differences.
        selected
    * - ``acc_shift_a``, ``acc_shift_b``
      - 8, signed
-     - -s_k of the pair's users, -113 to 63, written in the cycle that ends the load
+     - -s_k of the pair's users, -126 to 63, written in the cycle that ends the load
    * - ``user_shift``
      - 8, signed, one entry a user
      - -s_k, written with ``acc_shift_a`` and ``acc_shift_b`` and read for T
@@ -373,19 +375,23 @@ The eight lanes scale their operands by 2^-s_k of their user (lanes 0, 1, 4 and 
 user, 2, 3, 6 and 7 for the second) between the row buffer read and the operand registers. In the
 first cycle of AC_ACC the own-layer entries of both users are scaled in place, and the four
 diagonal sums of each user (entries 0, 2, 5 and 9) and its noise power in ``group_sigma2`` are
-written with sigma_k^2 2^-2s_k. That value lies in [2^-100, 4), so it never flushes. A lane reads
+written with sigma_k^2 2^-2s_k. That value lies in [2^-126, 4), so it never flushes. A lane reads
 its sum UST_CMUL_LAT + 1 cycles after issue, so the diagonal is in place before the first product
 reaches it. The scaled noise power is also the value that replaces a non-positive pivot. Every
 scale uses the same exponent add, with +0 below the range and saturation above it.
 
-On the read ports the factor is registered in the request cycle, 2^-s_k of the layer's user for T
-from ``user_shift`` and 2^c for D, where c is ``pwr_d_shift`` from ``ust_pwr`` (signed, 10 bits). T
-is read in step 4 of the iteration that wrote ``user_shift``, from ``user_done`` to the next
-``ctl_user_start``, and the front end rewrites ``user_shift`` only after a start. The search sets c,
-which is -floor(e_P / 2) of the budget or the c_0 of a second run of probe 0, and may change it
-between reads. The exponent add then lies between the storage's read register and ``user_t_data`` or
-``user_d_data``. A result exponent below 1 gives +0 and one above 254 saturates with the sign of the
-part, which matters for D because c reaches about -64 and +320. No stage or cycle is added, so the
+On the read ports the factor is formed and registered in the request cycle, 2^(a_k - s_k) of the
+layer's user for T from ``user_shift`` and a_k, and 2^(c + a_k) of the layer's user for D, where c is
+``pwr_d_shift`` from ``ust_pwr`` (signed, 10 bits). a_k is taken from the exponent of the user's
+entry of ``ctl_user_alpha``, which holds through the job. Both factors fit 10 bits signed for every
+legal c. A sum that would carry past the 10 bits, which only a c near either end can cause, is held
+at that end, where every part flushes or saturates as at the true factor. T is read in step 4 of
+the iteration that wrote ``user_shift``, from ``user_done`` to the next ``ctl_user_start``, and the
+front end rewrites ``user_shift`` only after a start. The search sets c, which is -floor(e_P / 2) of
+the budget or the c_0 of a second run of probe 0, and may change it between reads. The exponent add
+then lies between the storage's read register and ``user_t_data`` or ``user_d_data``. A result
+exponent below 1 gives +0 and one above 254 saturates with the sign of the part, which matters for
+D because c reaches about -64 and +320. No stage or cycle is added, so the
 pace, the tail after the last HV pass and the read latency are those of the unscaled design.
 
 .. list-table::
