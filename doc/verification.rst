@@ -121,17 +121,24 @@ the saturation of the scaled R'_k 2^-2s_k that the block factors, and holds a sa
 infinity, so its reciprocal square root and the rest of its column are zero. It does not model the
 saturation of the product that the user unit forms for a single-stream user's T_k, so
 ``test_range_user.test_lone_form_snr_and_inr_of_2_64`` checks from the model's run that this product
-stays in range as the unit holds it. ``test_user_shift`` pins s_k on chosen rows: zero rows, parts
-that flush, each of the three terms setting it, saturated parts, a part that rounds up to a power of
-two when held, and each pair of terms tied and one apart. ``test_user_shift_properties`` checks on
-4000 drawn rows from flushed to saturated that the scaled noise lies in [2^-100, 4) and that every
-product of held scaled parts that flushes lies below 2^-26 of it. Where the last term sets s_k the
-largest square must lie above 2^90 sigma_k^2, and elsewhere the scaled parts must lie below 2^-3
-and the scaled diagonal below 5. A scaled diagonal above the largest wide value must come from a
-diagonal of R'_k above 2^226 sigma_k^2. ``test_strong_interference_held_in_range`` (interference
-near 2^16 against noise of 2^-90 and 2^-70, s_0 set by the last and by the row term) and
-``test_saturated_scaled_pivot_sets_numeric`` (noise of 2^-126, so s_0 = -13, with R'_0 itself
-above the wide range and with R'_0 near 2^108 inside it) pin the saturation rule.
+stays in range as the unit holds it. Nor does it model the flush of an entry of T_k below 2^-126
+as the unit holds it, times 2^(s_k - a_k). ``test_user_shift`` pins s_k on chosen rows: zero rows,
+parts that flush, each of the five terms setting it, saturated parts, a part that rounds up to a
+power of two when held, and each pair of neighbouring terms tied and one apart.
+``test_user_shift_properties`` draws 12,000 pairs of rows and noise power, one in three of them at
+an end of the range (noise of 2^-126 or near the largest wide value, a part at the largest wide
+value, saturated, at 2^-126 or flushed, or all parts zero). On every pair the scaled noise must
+lie in [2^-126, 4). Where the first two terms set s_k the scaled parts must lie below 2^-3 and the
+scaled diagonal below 5. Where the third sets it the scaled noise must lie at or above 2^-100 and
+the largest square above 2^90 sigma_k^2, and every product of held scaled parts that flushes must
+lie below 2^-26 of the scaled noise wherever neither of the last two terms sets s_k. Unless the
+last term sets s_k, every finite scaled part must lie below 2^61 and the scaled diagonal below
+2^127, and where it does s_k must be zero or above. ``test_strong_interference_held_in_range``
+(interference near 2^16 against noise of 2^-90 and 2^-70, s_0 set by the third and by the row
+term), ``test_smallest_noise_held_in_range`` (noise of 2^-126 with R'_0 near 2^108 and near
+2^120, s_0 set by the fourth and by the last term, status 0) and
+``test_saturated_scaled_pivot_sets_numeric`` (noise of 2^-126 with R'_0 itself above the wide
+range, so s_0 = 0 and the pivots saturate) pin the saturation rule.
 
 The top-level range tests first check on the model's run that the values the block holds lie
 inside the wide range, so that the float64 model stands for the block. A scaled part of HV may lie

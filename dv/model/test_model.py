@@ -559,18 +559,28 @@ SHIFT_CASES = {
     "row term": ([[0.3 + 0.2j]], 1.0, 2),
     "row term at 2^-120": ([[2.0**-62, 0j]], 2.0**-120, -58),
     "row term, largest part imaginary in row 2": ([[0.1, 0.1j], [0.2, -0.75j]], 1.0, 3),
-    "last term": ([[2.0**70]], 1.0, 50),
-    "last term, odd exponent": ([[9.2376, 9.2376j]], bf.wide_value(0x022AAAAB), -12),
-    "last term at the bottom of the range": ([[0.25]], 2.0**-126, -13),
-    "saturated part": ([[np.inf]], 1.0, 50),
-    "part that saturates when held": ([[0.5, -(2.0**130) * 1j]], 1.0, 50),
+    "third term": ([[2.0**70]], 1.0, 50),
+    "third term, odd exponent": ([[9.2376, 9.2376j]], bf.wide_value(0x022AAAAB), -12),
+    "third term at the bottom of the range": ([[0.25]], 2.0**-126, -13),
+    "row and third terms equal": ([[2.0**46 * 1.99]], 1.0, 50),
+    "row term one above the third term": ([[2.0**47]], 1.0, 50),
+    "row term one below the third term": ([[2.0**45 * 1.5]], 1.0, 49),
+    "third and fourth terms equal": ([[2.0**110 * 1.5]], 1.0, 50),
+    "fourth term one above the third term": ([[2.0**111]], 1.0, 51),
+    "fourth term": ([[2.0**120, 0.5j]], 1.0, 60),
+    "fourth term, user 0 of two rows at 2^60": ([[2.0**60 / np.sqrt(3.0), 0j]], bf.wide_value(0x052AAAAB), -1),
+    "fourth term at the bottom of the range": ([[2.0**53 * 1.5]], 2.0**-126, -7),
+    "fourth and last terms equal": ([[2.0**123 * 1.9]], 1.0, 63),
+    "last term": ([[2.0**124]], 1.0, 63),
+    "last term at the bottom of the range": ([[2.0**61]], 2.0**-126, 0),
+    "last term, odd exponent": ([[2.0**70]], 2.0**-123, 1),
+    "saturated part": ([[np.inf]], 1.0, 63),
+    "part that saturates when held": ([[0.5, -(2.0**130) * 1j]], 1.0, 63),
     "saturated part, top of the range": ([[-np.inf * 1j]], 1.5 * 2.0**127, 113),
-    "saturated part, bottom of the range": ([[np.inf]], 2.0**-126, -13),
+    "saturated part, bottom of the range": ([[np.inf]], 2.0**-126, 0),
+    "saturated part, fourth term": ([[np.inf]], 2.0**20, 68),
     "noise and row terms equal": ([[2.0**-4]], 1.0, 0),
     "row term one above the noise term": ([[2.0**-3]], 1.0, 1),
-    "row and last terms equal": ([[2.0**46 * 1.99]], 1.0, 50),
-    "row term one above the last term": ([[2.0**47]], 1.0, 50),
-    "row term one below the last term": ([[2.0**45 * 1.5]], 1.0, 49),
     "part that rounds up to 2": ([[2.0 - 2.0**-30]], 1.0, 5),
     "largest part below 2 when held": ([[2.0 - 2.0**-23]], 1.0, 4),
 }
@@ -580,19 +590,77 @@ SHIFT_CASES = {
 def test_user_shift(case):
     rows, sigma2, shift = SHIFT_CASES[case]
     assert um.user_shift(np.array(rows, dtype=np.complex128), sigma2) == shift
-    assert 2.0**-100 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
+    assert 2.0**-126 <= sigma2 * 2.0 ** (-2 * shift) < 4.0
 
 
-# the properties that the rule promises, on rows from flushed to saturated when held
+# The five terms of s_k in turn, and the one that sets it: the first two (noise or row), the third,
+# the fourth or the last. A term sets s_k only where it changes the value before it.
+def shift_stages(sigma2, top):
+    noise = um.unbiased_exponent(sigma2)
+    value = noise // 2
+    setter = "noise"
+    if top is not None and top + 4 > value:
+        value, setter = top + 4, "row"
+    if (noise + 100) // 2 < value:
+        value, setter = (noise + 100) // 2, "third"
+    if top is not None and top - 60 > value:
+        value, setter = top - 60, "fourth"
+    if (noise + 126) // 2 < value:
+        value, setter = (noise + 126) // 2, "last"
+    return value, setter
+
+
+# A draw spreads the largest part from far below the noise to far above it, and an extreme one
+# takes the noise or a part to an end of the wide range, to 2^128 or to below 2^-126.
+def drawn_rows(rng, noise):
+    rows = uj.cgauss(rng, (int(rng.integers(1, 5)), int(rng.integers(1, 17))))
+    top = noise / 2 + rng.uniform(-80.0, 140.0)
+    rows *= 2.0 ** (np.clip(top, -150.0, 140.0) - rng.integers(0, 40, rows.shape))
+    rows[rng.random(rows.shape) < 0.2] = 0.0
+    return rows
+
+
+def extreme_rows(rng, noise):
+    rows = drawn_rows(rng, noise)
+    pick = int(rng.integers(6))
+    if pick == 0:
+        rows[:] = 0.0
+    elif pick == 1:
+        rows.flat[0] = bf.WIDE_MAX
+    elif pick == 2:
+        rows.flat[0] = np.inf * (1j if rng.random() < 0.5 else 1.0)
+    elif pick == 3:
+        rows *= 2.0**-160
+        rows.flat[0] = bf.MIN_NORMAL
+    elif pick == 4:
+        rows *= 2.0**-160
+    else:
+        rows.flat[0] = complex(2.0**64, -(2.0**64))
+    return rows
+
+
+def extreme_noise(rng):
+    pick = int(rng.integers(4))
+    if pick == 0:
+        return bf.MIN_NORMAL
+    if pick == 1:
+        return bf.WIDE_MAX
+    return float(bf.wide(rng.uniform(1.0, 2.0 - 2.0**-20) * 2.0 ** (-126 if pick == 2 else 127)))
+
+
+# the properties that the rule promises, on drawn rows and on rows at the ends of the range
 def test_user_shift_properties():
     rng = np.random.default_rng(41)
-    seen = {"last term": 0, "flushed product": 0, "saturated diagonal": 0}
-    for _ in range(4000):
+    seen = dict.fromkeys(("noise", "row", "third", "fourth", "last", "zero rows", "saturated part",
+                          "flushed product"), 0)
+    for trial in range(12000):
+        extreme = trial % 3 == 0
         noise = int(rng.integers(-126, 128))
-        sigma2 = float(bf.wide(rng.uniform(1.0, 2.0) * 2.0**noise))
-        rows = uj.cgauss(rng, (int(rng.integers(1, 5)), int(rng.integers(1, 17))))
-        rows *= 2.0 ** rng.integers(-150, 150, rows.shape)
-        rows[rng.random(rows.shape) < 0.2] = 0.0
+        sigma2 = float(bf.wide(rng.uniform(1.0, 2.0 - 2.0**-20) * 2.0**noise))
+        if extreme and rng.random() < 0.5:
+            sigma2 = extreme_noise(rng)
+            noise = um.unbiased_exponent(sigma2)
+        rows = extreme_rows(rng, noise) if extreme else drawn_rows(rng, noise)
         shift = um.user_shift(rows, sigma2)
         scale = 2.0**-shift
         scaled_noise = sigma2 * scale**2
@@ -600,31 +668,42 @@ def test_user_shift_properties():
         real, imag = bf.wide(rows.real), bf.wide(rows.imag)
         parts = np.abs(np.concatenate([real.ravel(), imag.ravel()]))
         parts = parts[parts > 0.0]
-        assert 2.0**-100 <= scaled_noise < 4.0
+        saturated = bool(np.any(np.isinf(parts)))
+        top = None
+        if parts.size:
+            top = 128 if saturated else um.unbiased_exponent(float(np.max(parts)))
+        value, setter = shift_stages(sigma2, top)
+        assert shift == value
+        seen[setter] += 1
+        seen["zero rows"] += top is None
+        seen["saturated part"] += saturated
+
+        # every job
+        assert 2.0**-126 <= scaled_noise < 4.0
+
+        # scaled parts and the scaled diagonal, finite parts only
+        held = parts[np.isfinite(parts)] * scale
+        diagonal = np.sum(np.where(np.isfinite(real), real, 0.0) ** 2 + np.where(np.isfinite(imag), imag, 0.0) ** 2,
+                          axis=1) * scale**2 + scaled_noise
+        if setter in ("noise", "row"):
+            assert np.all(held < 2.0**-3) and np.all(diagonal < 5.0)
+        if setter == "third":
+            assert scaled_noise >= 2.0**-100
+            assert float(np.max(parts)) ** 2 > 2.0**90 * sigma2
+        if setter in ("fourth", "last"):
+            assert scaled_noise < 2.0**-100
+        if setter != "last":
+            assert np.all(held < 2.0**61) and np.all(diagonal < 2.0**127)
+        else:
+            assert shift >= 0 and np.all(held <= parts[np.isfinite(parts)])
 
         # products of scaled parts that flush
-        held = parts * scale
         held = held[(held >= bf.MIN_NORMAL) & (held <= bf.WIDE_MAX)]
         products = np.outer(held, held)
         flushed = products[products < bf.MIN_NORMAL]
-        assert np.all(flushed < 2.0**-26 * scaled_noise)
+        if setter not in ("fourth", "last"):
+            assert np.all(flushed < 2.0**-26 * scaled_noise)
         seen["flushed product"] += flushed.size > 0
-
-        # the last term sets s_k where the row term lies above it
-        largest = float(np.max(parts)) if parts.size else 0.0
-        last_set = largest > 0.0 and (np.isinf(largest) or um.unbiased_exponent(largest) + 4 > shift)
-        diagonal = np.sum(real**2 + imag**2, axis=1) + sigma2
-        if last_set:
-            assert largest**2 > 2.0**90 * sigma2
-            seen["last term"] += 1
-        else:
-            assert np.all(parts * scale < 2.0**-3)
-            assert np.all(diagonal * scale**2 < 5.0)
-
-        # a saturated diagonal of the scaled R'_k, the bound on any pivot of it
-        if np.max(diagonal) * scale**2 > bf.WIDE_MAX:
-            assert np.max(diagonal) > 2.0**226 * sigma2
-            seen["saturated diagonal"] += 1
     assert min(seen.values()) > 100, seen
 
 
@@ -638,7 +717,7 @@ def strong_interference_job(noise, expo=0):
                   rounds=3)
 
 
-# With the noise at 2^-90 the last term sets s_0 = 5, and at 2^-70 the row term sets s_0 = 12.
+# With the noise at 2^-90 the third term sets s_0 = 5, and at 2^-70 the row term sets s_0 = 12.
 # The scaled R'_0 stays in range either way, and a noise power this far below the interference
 # leaves every rate as it is.
 def test_strong_interference_held_in_range():
@@ -653,26 +732,44 @@ def test_strong_interference_held_in_range():
     assert runs[0].wsr_all == runs[1].wsr_all and np.array_equal(runs[0].v, runs[1].v)
 
 
-# At the smallest noise power the last term sets s_0 = -13, so the pivots of the scaled R'_0
-# saturate once its diagonal passes 2^226 sigma_0^2 = 2^100. With the rows raised by 2^58 R'_0
-# itself lies above the wide range, and with 2^46 it lies near 2^108, inside it. The reciprocal
-# square roots of the saturated pivots are zero, so Z_0 = 0, the rate is exactly zero and layer 0
-# is absent (in iteration 2 because its column of V_2 is zero).
-@pytest.mark.parametrize("expo", [58, 46])
-def test_saturated_scaled_pivot_sets_numeric(expo):
-    job = strong_interference_job(2.0**-126, expo)
+# largest diagonal entry of R'_0 on V_1
+def first_diagonal(job, res):
+    interference = job.h[:2] @ res.v_history[0][:, 1:]
+    return float(np.max(np.sum(np.abs(interference) ** 2, axis=1))) + job.sigma2[0]
+
+
+# At the smallest noise power R'_0 lies far above 2^226 sigma_0^2. With the rows raised by 2^46
+# the fourth term sets s_0 = -6 and R'_0 lies near 2^108, and with 2^52 the last term sets s_0 = 0
+# and R'_0 lies near 2^120. The scaled R'_0 stays below 2^127, so no pivot saturates and the jobs
+# differ by powers of two only.
+def test_smallest_noise_held_in_range():
+    runs = [model_of(strong_interference_job(2.0**-126, expo)) for expo in (46, 52)]
+    for res, shift in zip(runs, (-6, 0)):
+        assert res.status == 0 and res.n == 2
+        for it in res.iterations:
+            fac = it.factors
+            assert not it.numeric and fac.rates[0] > 1.0 and fac.shifts[0] == shift
+            assert np.max(np.abs(fac.low[0])) ** 2 * 2.0 ** (-2 * shift) < 2.0**127
+    jobs = [strong_interference_job(2.0**-126, expo) for expo in (46, 52)]
+    assert [np.log2(first_diagonal(job, res)) // 1 for job, res in zip(jobs, runs)] == [107, 119]
+    assert runs[0].wsr_all == pytest.approx(runs[1].wsr_all, rel=1e-12)
+
+
+# With the rows raised by 2^58 R'_0 itself lies above the wide range, and the last term sets
+# s_0 = 0, so the pivots of the scaled R'_0 saturate. The reciprocal square roots of the saturated
+# pivots are zero, so Z_0 = 0, the rate is exactly zero and layer 0 is absent (in iteration 2
+# because its column of V_2 is zero).
+def test_saturated_scaled_pivot_sets_numeric():
+    job = strong_interference_job(2.0**-126, 58)
     res = model_of(job)
     assert res.status == um.BIT_NUMERIC and res.n == 2
     for it in res.iterations:
         fac = it.factors
         assert it.numeric and fac.rates[0] == 0.0 and fac.rates[1] > 1.0
-        assert fac.shifts[0] == -13 and fac.shifts[1] > 50
+        assert fac.shifts[0] == 0 and fac.shifts[1] > 50
         assert not np.any(fac.z[0]) and not np.any(fac.g[0]) and fac.b[0, 0] == 0.0
         assert np.any(np.isinf(np.diag(fac.low[0])))
-    interference = job.h[:2] @ res.v_history[0][:, 1:]
-    diagonal = float(np.max(np.sum(np.abs(interference) ** 2, axis=1)))
-    assert diagonal > 2.0**226 * job.sigma2[0]
-    assert (diagonal > bf.WIDE_MAX) == (expo == 58)
+    assert first_diagonal(job, res) > bf.WIDE_MAX
     assert not np.any(res.v[:, 0])
 
 

@@ -238,9 +238,10 @@ def unbiased_exponent(x):
     return int(np.frexp(x)[1]) - 1
 
 
-# s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)), with h_k taken from user k's
-# rows of HV rounded to the wide format, a saturated part at exponent 128. The block takes h_k
-# from the HV that it summed in wide arithmetic, so a part within an ulp of a power of two may
+# s_k = min(max(min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)), h_k - 60),
+# floor((e_k + 126) / 2)), with h_k taken from user k's rows of HV rounded to the wide format, a
+# saturated part at exponent 128, and both h_k terms left out for an all-zero user. The block takes
+# h_k from the HV that it summed in wide arithmetic, so a part within an ulp of a power of two may
 # give an h_k one apart. Both shifts give the same results bit for bit and differ only in the
 # range of the values held.
 def user_shift(hv_rows, sigma2):
@@ -251,9 +252,9 @@ def user_shift(hv_rows, sigma2):
     shift = noise // 2
     if parts.size:
         largest = float(np.max(parts))
-        rows = 128 if np.isinf(largest) else unbiased_exponent(largest)
-        shift = max(shift, rows + 4)
-    return min(shift, (noise + 100) // 2)
+        top = 128 if np.isinf(largest) else unbiased_exponent(largest)
+        shift = max(min(max(shift, top + 4), (noise + 100) // 2), top - 60)
+    return min(shift, (noise + 126) // 2)
 
 
 # Lower Cholesky factor of R'_k, a non-positive pivot replaced by sigma_k^2. A pivot, or the
