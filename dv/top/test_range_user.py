@@ -185,7 +185,8 @@ async def test_high_channel_seeds(dut):
 
 # User 0 receives user 1's two layers near 2^16 against a noise power of 2^-120, so R'_0 2^120
 # lies far above the wide range while the unscaled R'_0 stays in range and far from singular. With
-# the smallest noise power and rows at 2^54 or 2^66, R'_0 lies above 2^226 sigma_0^2.
+# the smallest noise power and rows at 2^54, 2^62 or 2^66, R'_0 lies more than 2^226 above the
+# noise.
 def saturating_job(users, tag, base, expo=8, noise=2.0**-120):
     rng = np.random.default_rng(0)
     h = part_channel(rng, [expo] * sum(n for n, _ in users), 6)
@@ -202,28 +203,46 @@ def pivot_ratio(job, expected):
     return min(float(np.real(low[j, j])) ** 2 / float(np.real(r_prime[j, j])) for j in range(len(low)))
 
 
-# largest part of user k's rows of HV as held, the noise, row and last terms of s_k on V, and the
-# model's s_k
+SHIFT_TERMS = ("noise", "row", "third", "fourth", "last")
+
+
+# Largest part of user k's rows of HV as held, the five terms of s_k on V (the row and fourth terms
+# None for an all-zero user), the term that sets s_k and the model's s_k. A term sets s_k only where
+# it changes the value of the terms before it.
 def shift_terms(job, v, k):
     rows, _ = um.user_slices(job.users)
     hv_rows = job.h[rows[k], :] @ v
     part = largest_part(bf.wide(hv_rows))
     noise = um.unbiased_exponent(job.sigma2[k])
-    row = um.unbiased_exponent(part) + 4 if part > 0.0 else None
-    return part, noise // 2, row, (noise + 100) // 2, um.user_shift(hv_rows, job.sigma2[k])
+    top = None
+    if part > 0.0:
+        top = 128 if np.isinf(part) else um.unbiased_exponent(part)
+    terms = [noise // 2, None if top is None else top + 4, (noise + 100) // 2, None if top is None else top - 60,
+             (noise + 126) // 2]
+    value, setter = terms[0], SHIFT_TERMS[0]
+    for name, term, pick in zip(SHIFT_TERMS[1:], terms[1:], (max, min, max, min)):
+        if term is not None and pick(value, term) != value:
+            value, setter = term, name
+    shift = um.user_shift(hv_rows, job.sigma2[k])
+    assert shift == value
+    return part, terms, setter, shift
 
 
 def log_shifts(bench, job, v):
     for k, sigma2 in enumerate(job.sigma2):
-        part, first, row, last, shift = shift_terms(job, v, k)
-        bench.log.info("    user %d: largest part 2^%.2f, square 2^%.2f sigma^2, terms %d, %s, %d, s_k %d", k,
-                       np.log2(part), np.log2(part**2 / sigma2), first, row, last, shift)
+        part, terms, setter, shift = shift_terms(job, v, k)
+        bench.log.info("    user %d: largest part 2^%.2f, square 2^%.2f sigma^2, terms %s, s_k %d by the %s term", k,
+                       np.log2(part), np.log2(part**2 / sigma2), terms, shift, setter)
 
 
-# the square of the largest part lies above 2^90 sigma_k^2 and the last term sets s_k
-def last_term_sets(job, v, k):
-    part, first, row, last, shift = shift_terms(job, v, k)
-    return part**2 > 2.0**90 * job.sigma2[k] and row > last and shift == last
+def shift_set_by(job, v, k):
+    return shift_terms(job, v, k)[2]
+
+
+# the square of the largest part lies above 2^90 sigma_k^2 and the third term sets s_k
+def third_term_sets(job, v, k):
+    part, _, setter, _ = shift_terms(job, v, k)
+    return setter == "third" and part**2 > 2.0**90 * job.sigma2[k]
 
 
 @cocotb.test()
@@ -238,7 +257,7 @@ async def test_strong_interference_in_scaled_range(dut):
         log_shifts(bench, job, exp.v_history[0])
         bench.log.info("    smallest pivot of the unscaled R'_0 %.3f of its diagonal", pivot_ratio(job, exp))
         assert largest_r_prime(job, exp) < 2.0**127 and pivot_ratio(job, exp) > 0.25
-        assert last_term_sets(job, exp.v_history[0], 0)
+        assert third_term_sets(job, exp.v_history[0], 0)
         assert exp.status == 0 and exp.n == 2
         assert all(it.factors.rates[0] > 0.25 for it in exp.iterations)
         check_held(bench, job, exp, unscaled_hv=False)
@@ -246,25 +265,47 @@ async def test_strong_interference_in_scaled_range(dut):
     bench.assert_clean()
 
 
-# User 0's noise power is 2^-126, so the last term sets s_0 = -13 and the pivots of the scaled R'_0
-# saturate, R'_0 lying near 2^109 with rows at 2^54 and above the largest wide value with rows at
-# 2^66. Their reciprocal square roots are zero, Z_0 = 0, the rate is exactly zero, the layer is
-# absent and its column of V is zero.
+# User 0's noise power is 2^-126. With rows at 2^54 the fourth term sets s_0 near -6 and R'_0
+# lies near 2^109, and with rows at 2^62 the last term sets s_0 = 0 and R'_0 lies near 2^125. The
+# scaled R'_0 stays in range and the job completes without NUMERIC.
 @cocotb.test()
-async def test_scaled_pivot_saturates_numeric(dut):
+async def test_smallest_noise_in_scaled_range(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    cases = [(users, expo) for expo in (54, 66) for users in ([(1, 1), (2, 2)], [(2, 1), (2, 2)])]
-    jobs = [saturating_job(users, tag_of(bench, 13), bench.slot(), expo, 2.0**-126) for users, expo in cases]
+    cases = [(users, expo) for expo in (54, 62) for users in ([(1, 1), (2, 2)], [(2, 1), (2, 2)])]
+    jobs = [saturating_job(users, tag_of(bench, 22), bench.slot(), expo, 2.0**-126) for users, expo in cases]
     expected = [bench.load(job) for job in jobs]
     for (_, expo), job, exp in zip(cases, jobs, expected):
         log_job(bench, job, exp)
         log_shifts(bench, job, exp.v_history[0])
+        diagonal = float(np.max(np.real(np.diag(r_primes(job, exp.v_history[0])[0]))))
+        assert diagonal > 2.0**226 * job.sigma2[0] and largest_r_prime(job, exp) < 2.0**126
+        assert shift_set_by(job, exp.v_history[0], 0) == ("fourth" if expo == 54 else "last")
+        assert exp.status == 0 and exp.n == 2
+        assert all(it.factors.rates[0] > 0.25 for it in exp.iterations)
+        check_held(bench, job, exp, unscaled_hv=False)
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# User 0's noise power is 2^-126 and its rows lie at 2^66, so R'_0 itself lies near 2^133, above
+# the largest wide value. The last term sets s_0 = 0 and the pivots of the scaled R'_0 saturate.
+# Their reciprocal square roots are zero, Z_0 = 0, the rate is exactly zero, the layer is absent
+# and its column of V is zero.
+@cocotb.test()
+async def test_scaled_pivot_saturates_numeric(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    user_sets = ([(1, 1), (2, 2)], [(2, 1), (2, 2)])
+    jobs = [saturating_job(users, tag_of(bench, 13), bench.slot(), 66, 2.0**-126) for users in user_sets]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
         first = exp.iterations[0].factors
-        r_prime = r_primes(job, exp.v_history[0])[0]
-        diagonal = float(np.max(np.real(np.diag(r_prime))))
-        assert diagonal > 2.0**226 * job.sigma2[0] and (diagonal > bf.WIDE_MAX) == (expo == 66)
-        assert first.shifts[0] == -13
+        diagonal = np.real(np.diag(r_primes(job, exp.v_history[0])[0]))
+        assert np.all(diagonal > bf.WIDE_MAX)
+        assert shift_set_by(job, exp.v_history[0], 0) == "last" and first.shifts[0] == 0
         assert np.all(np.isinf(np.diag(first.low[0])))
         assert exp.status == um.BIT_NUMERIC and exp.n == 2
         assert all(it.factors.rates[0] == 0.0 and it.factors.b[0, 0] == 0.0 for it in exp.iterations)
@@ -354,7 +395,7 @@ async def test_interference_near_noise_beside_strong_layer(dut):
     bench.log.info("    T_1 %s, closed form %s", np.round(fac.t[1], 6), np.round(want, 6))
     received = np.abs(job.h[1:3] @ job.v_warm[:, 0]) ** 2 / job.sigma2[1]
     assert np.array_equal(exp.v_history[0], job.v_warm) and np.all((received > 0.25) & (received < 1.0))
-    assert last_term_sets(job, job.v_warm, 1) and fac.shifts[1] == 50
+    assert third_term_sets(job, job.v_warm, 1) and fac.shifts[1] == 50
     assert np.linalg.norm(fac.t[1] - want) < 2.0**-40 * np.linalg.norm(want)
     assert exp.status == 0 and exp.n == 1 and exp.emit == 2
     check_held(bench, job, exp, unscaled_hv=False)
@@ -403,7 +444,7 @@ async def test_noise_far_below_interference(dut):
         assert np.array_equal(start, exp.v_history[0])
         ratios = [float(power[0]) / sigma2 for power, sigma2 in zip(received, job.sigma2)]
         assert all(abs(np.log2(ratio) - 129.0) < 2.0**-20 for ratio in ratios)
-        assert all(last_term_sets(job, start, k) for k in range(len(job.users)))
+        assert all(third_term_sets(job, start, k) for k in range(len(job.users)))
         assert exp.status == 0 and exp.n == 2
         check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
@@ -451,20 +492,21 @@ async def test_row_without_interference(dut):
                        np.log2(abs(hv[0, 1]) ** 2 / job.sigma2[0]), abs(hv[1, 0]) ** 2 / job.sigma2[0])
         assert hv[1, 1] == 0.0 and abs(np.log2(abs(hv[0, 1]) ** 2 / job.sigma2[0]) - 129.0) < 2.0**-20
         assert float(np.real(low[1, 1])) ** 2 == pytest.approx(job.sigma2[0], rel=1e-12)
-        assert last_term_sets(job, exp.v_history[0], 0)
+        assert third_term_sets(job, exp.v_history[0], 0)
         assert exp.status == 0 and exp.n == 2
         check_held(bench, job, exp, unscaled_hv=False)
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
 
 
-# shift set by its last term
+# shift set by its third term
 
 # User 0 has one row, whose largest part's square lies 2^ratio above its noise, and receives user
 # 1's two layers. User 1 has two rows at 10 dB. The channel is raised with the ratio, so that the
 # noise stays in range, and R'_0 reaches 2^119 at the largest ratio, where W_0 times its diagonal
-# stays below 2^224 sigma_0^2. User 0's noise lies below half an ulp of every sum it enters, and the jobs of a seed differ otherwise by powers of two only, so
-# the block must write the same record and V for each ratio.
+# stays below 2^224 sigma_0^2. User 0's noise lies below half an ulp of every sum it enters, and
+# the jobs of a seed differ otherwise by powers of two only, so the block must write the same
+# record and V for each ratio.
 CLAMP_RATIOS = ((95.0, 0), (135.0, 20), (175.0, 40), (215.0, 60))
 
 
@@ -489,7 +531,7 @@ def weighted_diagonal(job, expected, k):
 
 
 @cocotb.test()
-async def test_last_term_sets_shift(dut):
+async def test_third_term_sets_shift(dut):
     bench = await Bench.create(dut)
     await bench.start()
     jobs = [clamped_job(seed, ratio, expo, tag_of(bench, 17), bench.slot()) for seed in (0, 1)
@@ -500,7 +542,7 @@ async def test_last_term_sets_shift(dut):
         log_shifts(bench, job, exp.v_history[0])
         weighted = weighted_diagonal(job, exp, 0)
         bench.log.info("    W_0 times the largest diagonal of R'_0 up to 2^%.2f sigma_0^2", np.log2(weighted))
-        assert last_term_sets(job, exp.v_history[0], 0)
+        assert third_term_sets(job, exp.v_history[0], 0)
         assert largest_r_prime(job, exp) < 2.0**120 and weighted < 2.0**224
         assert exp.status == 0 and exp.n == 2
         check_held(bench, job, exp, unscaled_hv=False)
@@ -578,31 +620,34 @@ async def test_lone_form_snr_and_inr_of_2_64(dut):
 
 # With K = 1 or 2 every user runs alone on a core of the user unit, and a single-stream one in the
 # lone form. These are the conditions of the interface specification under which no value of step 2
-# saturates, checked on user k in every iteration of the model's run. Returns W_k, s_k and whether
-# the last term sets s_k, per iteration.
+# saturates, checked on user k in every iteration of the model's run: W_k below 2^125, every
+# diagonal entry of R'_k below 2^127, no pivot replaced, and p W_k below 2^127 for the last pivot p
+# of the scaled R'_k, which is the scaled noise for a user of fewer than four rows. Returns W_k,
+# s_k, the term that sets s_k and p W_k, per iteration.
 def lone_premises(job, exp, k):
     found = []
-    alpha, sigma2 = job.alpha[k], job.sigma2[k]
+    rows, sigma2 = job.users[k][0], job.sigma2[k]
     for v, it in zip(exp.v_history, exp.iterations):
         fac = it.factors
         weight = float(np.real(fac.w[k][0, 0]))
+        shift = fac.shifts[k]
+        pivot = sigma2 if rows < 4 else float(np.real(fac.low[k][3, 3])) ** 2
+        product = pivot * 2.0 ** (-2 * shift) * weight
         peak = float(np.max(np.real(np.diag(r_primes(job, v)[k]))))
-        last = last_term_sets(job, v, k)
         assert job.users[k][1] == 1 and not fac.numeric
-        assert weight < 2.0**125 and weight * peak < 2.0**224 * sigma2
-        assert np.sqrt(alpha) * weight < 2.0**127 and (alpha < 2.0**28 or not last)
-        found.append((weight, fac.shifts[k], last))
+        assert weight < 2.0**125 and peak < 2.0**127 and product < 2.0**127
+        found.append((weight, shift, shift_set_by(job, v, k), product))
     return found
 
 
 def log_lone(bench, job, exp, k):
-    for weight, shift, last in lone_premises(job, exp, k):
-        bench.log.info("    user %d: W 2^%.3f, sqrt(alpha) W 2^%.2f, s_k %d%s", k, np.log2(weight),
-                       np.log2(np.sqrt(job.alpha[k]) * weight), shift, " by the last term" if last else "")
+    for weight, shift, setter, product in lone_premises(job, exp, k):
+        bench.log.info("    user %d: W 2^%.3f, sqrt(alpha) W 2^%.2f, p W 2^%.2f, s_k %d by the %s term", k,
+                       np.log2(weight), np.log2(np.sqrt(job.alpha[k]) * weight), np.log2(product), shift, setter)
 
 
 # K = 1, N = d = 1, alpha = 1024, sigma^2 = 1, H = (1, 1, 1, 1), a matched-filter start and P = 2^118,
-# so HV = 2^60, W = 1 + 2^120, T = 32 and the last term sets s = 50
+# so HV = 2^60, W = 1 + 2^120, T = 32 and the third term sets s = 50
 def weight_1024_job(tag, base):
     h = bf.image_matrix(bf.matrix_image(np.ones((1, 4), dtype=np.complex128)), 1, 4)
     return uj.Job(m=4, users=[(1, 1)], alpha=[1024.0], sigma2=[1.0], power=2.0**118, h=h, iters=1, rounds=3, tag=tag,
@@ -621,7 +666,7 @@ async def test_lone_form_weight_1024(dut):
     fac = exp.iterations[0].factors
     assert np.array_equal(job.h @ exp.v_history[0], [[2.0**60]])
     assert fac.w[0][0, 0] == 1 + 2.0**120 and abs(fac.t[0][0, 0] - 32.0) < 2.0**-40
-    assert lone_premises(job, exp, 0) == [(1 + 2.0**120, 50, True)]
+    assert [found[:3] for found in lone_premises(job, exp, 0)] == [(1 + 2.0**120, 50, "third")]
     assert exp.status == 0 and exp.n == 1 and exp.emit == 2 and exp.mu == 0.0
     check_held(bench, job, exp)
     report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
@@ -644,7 +689,7 @@ def lone_pair_job(alpha, weight, power, tag, base):
                   tag=tag, base=base)
 
 
-# alpha_1 = 1.05e6 and W_1 near 2^110 at P = 2^40, where the last term sets s_1
+# alpha_1 = 1.05e6 and W_1 near 2^110 at P = 2^40, where the third term sets s_1
 @cocotb.test()
 async def test_lone_form_weight_2_20_beside_two_streams(dut):
     bench = await Bench.create(dut)
@@ -656,15 +701,15 @@ async def test_lone_form_weight_2_20_beside_two_streams(dut):
     log_lone(bench, job, exp, 1)
     found = lone_premises(job, exp, 1)
     assert abs(np.log2(job.alpha[1]) - 20.0) < 0.1
-    assert all(abs(np.log2(weight) - 110.0) < 0.5 and last for weight, _, last in found)
+    assert all(abs(np.log2(weight) - 110.0) < 0.5 and setter == "third" for weight, _, setter, _ in found)
     assert exp.status == 0 and exp.n == 2 and exp.mu > 0.0
     check_held(bench, job, exp)
     report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
 
-# alpha_1 = 2^80 and W_1 near 2^86 at P = 2^50, where the row term sets s_1 and the range allows a
-# weight above 2^28, so sqrt(alpha_1) W_1 reaches 2^126
+# alpha_1 = 2^80 and W_1 near 2^86 at P = 2^50, where the row term sets s_1 and sqrt(alpha_1) W_1
+# reaches 2^126
 @cocotb.test()
 async def test_lone_form_weight_2_80_row_term(dut):
     bench = await Bench.create(dut)
@@ -675,8 +720,7 @@ async def test_lone_form_weight_2_80_row_term(dut):
     log_shifts(bench, job, exp.v_history[0])
     log_lone(bench, job, exp, 1)
     found = lone_premises(job, exp, 1)
-    assert all(abs(np.log2(weight) - 86.0) < 0.5 and not last for weight, _, last in found)
-    assert all(shift_terms(job, v, 1)[2] == shift for v, (_, shift, _) in zip(exp.v_history, found))
+    assert all(abs(np.log2(weight) - 86.0) < 0.5 and setter == "row" for weight, _, setter, _ in found)
     assert exp.status == 0 and exp.n == 2 and exp.mu > 0.0
     check_held(bench, job, exp)
     report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
