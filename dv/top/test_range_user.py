@@ -315,27 +315,37 @@ async def test_scaled_pivot_saturates_numeric(dut):
     bench.assert_clean()
 
 
-# a fixed job of two single-row users
+# fixed jobs of two single-row users
 
 # M = 4, K = 2, I = 1, R = 3, a matched-filter start, a zero threshold and P = 1. Both users have one
-# row and one stream, alpha = 1 and sigma^2 = 0x022AAAAB. The rows are written with exponent 5 and
-# the element words below, so H = 16 [1 0 0 0; 1 1 0 0]. Each user's interference lies 2^129 above
-# its noise, and the sum-rate is log2 2 + log2 5.
+# row and one stream and alpha = 1. The rows are written with one exponent e and the element words
+# below, so H = 2^(e - 1) [1 0 0 0; 1 1 0 0], and the sum-rate is log2 2 + log2 5. With e = 5 and
+# sigma^2 = 0x022AAAAB each user's interference lies 2^129 above its noise, and with e = 61 and
+# sigma^2 = 0x052AAAAB (2^-115 / 3) it lies 2^235 above it, with R'_k near 2^118.4.
 FIXED_DESC = [0x00310204, 0, 0x3F800000, 0]
-FIXED_USER = [0x00000101, 0x3F800000, 0x022AAAAB, 0]
 FIXED_ROWS = [[0x4000, 0, 0, 0], [0x4000, 0x4000, 0, 0]]
 
 
-def fixed_job(tag, base):
-    image = bytes([5, 5] + [0] * 62) + b"".join(struct.pack("<I", word) for row in FIXED_ROWS for word in row)
+def fixed_job(tag, base, exponent=5, noise=0x022AAAAB):
+    image = bytes([exponent, exponent] + [0] * 62) + b"".join(struct.pack("<I", word) for row in FIXED_ROWS
+                                                              for word in row)
     h = bf.image_matrix(image, 2, 4)
-    sigma2 = bf.wide_value(FIXED_USER[2])
+    sigma2 = bf.wide_value(noise)
     job = uj.Job(m=4, users=[(1, 1), (1, 1)], alpha=[1.0, 1.0], sigma2=[sigma2] * 2, power=1.0, h=h, iters=1,
                  rounds=3, tag=tag, base=base)
     words = job.desc_words()
-    assert words[:4] == [FIXED_DESC[0], tag, *FIXED_DESC[2:]] and words[16:24] == FIXED_USER * 2
+    assert words[:4] == [FIXED_DESC[0], tag, *FIXED_DESC[2:]] and words[16:24] == [0x101, 0x3F800000, noise, 0] * 2
     assert not any(words[24:]) and bf.matrix_image(h) == image
     return job
+
+
+def check_fixed(bench, job, exp):
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    assert exp.status == 0 and exp.n == 1 and exp.emit == 2
+    assert abs(exp.wsr_all[0] - np.log2(10.0)) < 1e-4 and abs(exp.mu - 1.2275) < 1e-4
+    assert abs(um.power(exp.v) - 1.0) < 2.0**-10
+    check_held(bench, job, exp, unscaled_hv=False)
 
 
 @cocotb.test()
@@ -344,12 +354,25 @@ async def test_fixed_two_user_job(dut):
     await bench.start()
     job = fixed_job(tag_of(bench, 14), bench.slot())
     exp = bench.load(job)
-    log_job(bench, job, exp)
-    log_shifts(bench, job, exp.v_history[0])
-    assert exp.status == 0 and exp.n == 1 and exp.emit == 2
-    assert abs(exp.wsr_all[0] - np.log2(10.0)) < 1e-4 and abs(exp.mu - 1.2275) < 1e-4
-    assert abs(um.power(exp.v) - 1.0) < 2.0**-10
-    check_held(bench, job, exp, unscaled_hv=False)
+    check_fixed(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+@cocotb.test()
+async def test_fixed_two_user_job_noise_2_235_below(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = fixed_job(tag_of(bench, 24), bench.slot(), 61, 0x052AAAAB)
+    exp = bench.load(job)
+    check_fixed(bench, job, exp)
+    levels = [np.log2(float(np.real(r[0, 0]))) for r in r_primes(job, exp.v_history[0])]
+    bench.log.info("    R'_k 2^%.4f and 2^%.4f at the start", *levels)
+    assert abs(np.log2(3.0 * job.sigma2[0]) + 115.0) < 2.0**-20
+    assert np.array_equal(job.h, 2.0**46 * np.array(FIXED_ROWS))
+    assert all(abs(level - 118.4) < 0.05 for level in levels)
+    assert abs(exp.wsr_all[0] - 3.3219) < 1e-4
+    assert [shift_set_by(job, exp.v_history[0], k) for k in range(2)] == ["fourth"] * 2
     report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
 
@@ -418,17 +441,36 @@ def start_interference(job):
 
 # drawn single-row users
 
-# Single-row users drawn at 10 to 20 dB of P = 2^16, whose noise is then lowered to 2^-129 of the
-# interference that each receives at the start
-def drawn_job(seed, users, tag, base):
+# Single-row users drawn at 10 to 20 dB of P = 2^16, whose noise is then lowered to 2^-ratio of the
+# interference that each receives at the start. Where a raise is given, the channel is first raised
+# by the power of two that puts the geometric mean of the smallest and largest interference near
+# 2^(raise), so that both R'_k and sigma_k^2 stay in range.
+def drawn_job(seed, users, tag, base, ratio=129, raise_to=None):
     rng = np.random.default_rng(seed)
     snr_db = float(rng.uniform(10.0, 20.0))
     m = int(rng.integers(4, 9))
     job = uj.random_job(rng, m, [(1, 1)] * users, snr_db=snr_db, power=2.0**16, iters=2, rounds=4, tag=tag,
                         base=base)
+    if raise_to is not None:
+        _, received = start_interference(job)
+        levels = np.log2([float(power[0]) for power in received])
+        job.h = job.h * 2.0 ** np.floor((raise_to - (levels.min() + levels.max()) / 2.0) / 2.0)
+        assert np.array_equal(bf.image_matrix(bf.matrix_image(job.h), users, m), job.h)
     _, received = start_interference(job)
-    job.sigma2 = [wide(float(power[0]) * 2.0**-129) for power in received]
+    job.sigma2 = [wide(float(power[0]) * 2.0**-ratio) for power in received]
     return job
+
+
+def check_drawn(bench, job, exp, ratio):
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    start, received = start_interference(job)
+    assert np.array_equal(start, exp.v_history[0])
+    ratios = [float(power[0]) / sigma2 for power, sigma2 in zip(received, job.sigma2)]
+    assert all(abs(np.log2(value) - ratio) < 2.0**-20 for value in ratios)
+    assert exp.status == 0 and exp.n == 2
+    check_held(bench, job, exp, unscaled_hv=False)
+    return start
 
 
 @cocotb.test()
@@ -438,15 +480,27 @@ async def test_noise_far_below_interference(dut):
     jobs = [drawn_job(seed, users, tag_of(bench, 15), bench.slot()) for users in (2, 3) for seed in range(4)]
     expected = [bench.load(job) for job in jobs]
     for job, exp in zip(jobs, expected):
-        log_job(bench, job, exp)
-        log_shifts(bench, job, exp.v_history[0])
-        start, received = start_interference(job)
-        assert np.array_equal(start, exp.v_history[0])
-        ratios = [float(power[0]) / sigma2 for power, sigma2 in zip(received, job.sigma2)]
-        assert all(abs(np.log2(ratio) - 129.0) < 2.0**-20 for ratio in ratios)
+        start = check_drawn(bench, job, exp, 129.0)
         assert all(third_term_sets(job, start, k) for k in range(len(job.users)))
-        assert exp.status == 0 and exp.n == 2
-        check_held(bench, job, exp, unscaled_hv=False)
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# The jobs above with the noise 2^235 below the interference and the channel raised so that the
+# interference lies near 2^118. Every R'_k stays below 2^126 and every sigma_k^2 above 2^-125
+# through the model's run, and the fourth term sets every s_k.
+@cocotb.test()
+async def test_noise_2_235_below_interference(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [drawn_job(seed, users, tag_of(bench, 23), bench.slot(), 235, 118) for users in (2, 3)
+            for seed in range(4)]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp in zip(jobs, expected):
+        start = check_drawn(bench, job, exp, 235.0)
+        bench.log.info("    sigma^2 from 2^%.2f to 2^%.2f", np.log2(min(job.sigma2)), np.log2(max(job.sigma2)))
+        assert largest_r_prime(job, exp) < 2.0**126 and min(job.sigma2) > 2.0**-125
+        assert all(shift_set_by(job, start, k) == "fourth" for k in range(len(job.users)))
     report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
     bench.assert_clean()
 
@@ -722,6 +776,152 @@ async def test_lone_form_weight_2_80_row_term(dut):
     found = lone_premises(job, exp, 1)
     assert all(abs(np.log2(weight) - 86.0) < 0.5 and setter == "row" for weight, _, setter, _ in found)
     assert exp.status == 0 and exp.n == 2 and exp.mu > 0.0
+    check_held(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# weights at the ends of the wide range
+
+def block_image(exponents, rows):
+    words = [(real & 0xFFFF) | ((imag & 0xFFFF) << 16) for row in rows for real, imag in row]
+    return bytes([e & 0xFF for e in exponents] + [0] * (64 - len(exponents))) + struct.pack(f"<{len(words)}I", *words)
+
+
+# a single-user job of M = 4, N = d = 1, sigma^2 = 1 unless given, a warm start, I = 1 and R = 3
+def warm_user_job(alpha_bits, power_bits, h_image, v_image, tag, base, noise_bits=0x3F800000):
+    h = bf.image_matrix(h_image, 1, 4)
+    v = bf.image_matrix(v_image, 1, 4).T
+    job = uj.Job(m=4, users=[(1, 1)], alpha=[bf.wide_value(alpha_bits)], sigma2=[bf.wide_value(noise_bits)],
+                 power=bf.wide_value(power_bits), h=h, iters=1, rounds=3, warm=True, v_warm=v, tag=tag, base=base)
+    words = job.desc_words()
+    assert words[0] == 0x01310104 and words[2] == power_bits and words[16:19] == [0x101, alpha_bits, noise_bits]
+    assert bf.matrix_image(h) == h_image and bf.matrix_image(v.T) == v_image
+    return job
+
+
+# alpha = 2^-126, sigma^2 = 2^-40 and P = 1. H is written with row exponent 57 and parts
+# (16384, 16384, 0, 0), so h = 2^56 (1, 1, 0, 0), and V with column exponent -125 and parts
+# (32767, -32766, 0, 0), so V_1 = 2^-140 (32767, -32766, 0, 0) and HV = 2^-84. T = 2^-107 lies in
+# range, G = 2^-51 (1, 1, 0, 0), B = 2^-101, D = 2^-63, and the search ends at mu = 0 with
+# V_2 = 2^-13 (1, 1, 0, 0).
+def small_weight_job(tag, base):
+    h_image = block_image([57], [[(16384, 0), (16384, 0), (0, 0), (0, 0)]])
+    v_image = block_image([-125], [[(32767, 0), (-32766, 0), (0, 0), (0, 0)]])
+    return warm_user_job(0x00800000, 0x3F800000, h_image, v_image, tag, base, noise_bits=0x2B800000)
+
+
+@cocotb.test()
+async def test_small_weight_t_in_range(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = small_weight_job(tag_of(bench, 25), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    fac = exp.iterations[0].factors
+    ones = np.array([1.0, 1.0, 0.0, 0.0])
+    held = float(np.real(fac.t[0][0, 0])) * 2.0 ** (fac.shifts[0] - um.unbiased_exponent(job.alpha[0]) // 2)
+    bench.log.info("    T 2^%.2f, held 2^%.2f, s %d", np.log2(float(np.real(fac.t[0][0, 0]))), np.log2(held),
+                   fac.shifts[0])
+    assert job.alpha == [2.0**-126] and job.sigma2 == [2.0**-40]
+    assert np.array_equal(exp.v_history[0], job.v_warm) and np.array_equal(job.h @ job.v_warm, [[2.0**-84]])
+    assert fac.t[0][0, 0] == 2.0**-107 and np.array_equal(fac.g, 2.0**-51 * ones[None, :])
+    assert fac.b[0, 0] == 2.0**-101 and fac.d[0, 0] == 2.0**-63
+    assert fac.shifts[0] == -20 and bf.MIN_NORMAL <= held < 2.0**65
+    assert exp.status == 0 and exp.n == 1 and exp.emit == 2 and exp.wsr_all == [0.0] and exp.mu == 0.0
+    assert np.any(exp.v) and np.array_equal(exp.v, 2.0**-13 * ones[:, None])
+    check_held(bench, job, exp)
+    report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
+    bench.assert_clean()
+
+
+# The single-stream form's D with a large weight. H is written with row exponent 1 and parts
+# 16384 on all four antennas, so h = (1, 1, 1, 1), and V_1 = a (1, 1, 1, 0). With alpha = 2^66,
+# P = 2^96 and a = 2^46 (column exponent 47, parts 16384), W = 1 + 9 2^92, D = 3 2^79 and
+# V_2 = 3 2^44 (1, 1, 1, 1). With alpha = 256, P = 2^124 and a = 25978 2^46 (column exponent 61),
+# 3a = 2^62.25 and W = 1 + 2^124.5. sqrt(alpha) W lies above 2^128 in both, and both end at mu = 0
+# with V_2 = W / (12 a) (1, 1, 1, 1).
+LARGE_WEIGHTS = ((0x60800000, 0x6F800000, 47, 16384), (0x43800000, 0x7D800000, 61, 25978))
+
+
+def large_weight_job(alpha_bits, power_bits, exponent, part, tag, base):
+    h_image = block_image([1], [[(16384, 0)] * 4])
+    v_image = block_image([exponent], [[(part, 0)] * 3 + [(0, 0)]])
+    return warm_user_job(alpha_bits, power_bits, h_image, v_image, tag, base)
+
+
+@cocotb.test()
+async def test_lone_form_d_large_weight(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    jobs = [large_weight_job(*weights, tag_of(bench, 26), bench.slot()) for weights in LARGE_WEIGHTS]
+    expected = [bench.load(job) for job in jobs]
+    for job, exp, (_, _, exponent, part) in zip(jobs, expected, LARGE_WEIGHTS):
+        log_job(bench, job, exp)
+        log_shifts(bench, job, exp.v_history[0])
+        log_lone(bench, job, exp, 0)
+        fac = exp.iterations[0].factors
+        side = part * 2.0 ** (exponent - 15)
+        weight = float(np.real(fac.w[0][0, 0]))
+        held = float(np.real(fac.d[0, 0])) * 2.0 ** -(um.unbiased_exponent(job.alpha[0]) // 2)
+        bench.log.info("    3a 2^%.4f, W 2^%.4f, sqrt(alpha) W 2^%.3f, D 2^%.3f, held 2^%.3f", np.log2(3.0 * side),
+                       np.log2(weight), np.log2(np.sqrt(job.alpha[0]) * weight), np.log2(float(np.real(fac.d[0, 0]))),
+                       np.log2(held))
+        assert np.array_equal(job.h, np.ones((1, 4)))
+        assert np.array_equal(job.v_warm[:, 0], side * np.array([1, 1, 1, 0]))
+        assert np.array_equal(exp.v_history[0], job.v_warm) and weight == 1.0 + 9.0 * side**2
+        assert np.sqrt(job.alpha[0]) * weight > 2.0**128 and held < 2.0**65
+        assert exp.status == 0 and exp.n == 1 and exp.emit == 2 and exp.mu == 0.0
+        assert np.allclose(exp.v, weight / (12.0 * side) * np.ones((4, 1)), rtol=2.0**-15, atol=0.0)
+        check_held(bench, job, exp)
+    assert expected[0].v[0, 0] == 3.0 * 2.0**44
+    assert abs(np.log2(3.0 * jobs[1].v_warm[0, 0].real) - 62.25) < 1e-4
+    report(await run_checked(bench, jobs, expected, strict_bits=[STRICT_ALL] * len(jobs)))
+    bench.assert_clean()
+
+
+# The single-stream form's cross term with the largest weight. M = 4, K = 2, N = (1, 4), d = (1, 1),
+# P = 2, a warm V = [e_0 e_1], I = 1 and R = 3, so HV holds the first two columns of H. User 0 has
+# alpha = 2^120, sigma^2 = 1 and the row (1, 0, 0, 0). User 1, the last user and alone on its core,
+# has alpha = 2^127 and sigma^2 = 2^-126, receives user 0's layer on its row 0 at 2^-63 and on its
+# row 3 at 8, and its own layer at 1 on row 3. The third term sets s_1 = -13, and T_1 near
+# (-2^123.5, 0, 0, 2^58.5) lies in range.
+def cross_term_job(tag, base):
+    h_image = block_image([1, -62, 0, 0, 4], [[(16384, 0), (0, 0), (0, 0), (0, 0)],
+                                              [(16384, 0), (0, 0), (0, 0), (0, 0)],
+                                              [(0, 0)] * 4, [(0, 0)] * 4,
+                                              [(16384, 0), (2048, 0), (0, 0), (0, 0)]])
+    v_image = block_image([1, 1], [[(16384, 0), (0, 0), (0, 0), (0, 0)], [(0, 0), (16384, 0), (0, 0), (0, 0)]])
+    h = bf.image_matrix(h_image, 5, 4)
+    v = bf.image_matrix(v_image, 2, 4).T
+    job = uj.Job(m=4, users=[(1, 1), (4, 1)], alpha=[2.0**120, 2.0**127], sigma2=[1.0, 2.0**-126], power=2.0, h=h,
+                 iters=1, rounds=3, warm=True, v_warm=v, tag=tag, base=base)
+    assert bf.matrix_image(h) == h_image and bf.matrix_image(v.T) == v_image
+    return job
+
+
+@cocotb.test()
+async def test_lone_form_cross_term_largest_weight(dut):
+    bench = await Bench.create(dut)
+    await bench.start()
+    job = cross_term_job(tag_of(bench, 27), bench.slot())
+    exp = bench.load(job)
+    log_job(bench, job, exp)
+    log_shifts(bench, job, exp.v_history[0])
+    log_lone(bench, job, exp, 1)
+    fac = exp.iterations[0].factors
+    t = fac.t[1][0]
+    held = float(np.max(np.abs(t))) * 2.0 ** (fac.shifts[1] - um.unbiased_exponent(job.alpha[1]) // 2)
+    bench.log.info("    T_1 %s, held up to 2^%.2f", t, np.log2(held))
+    hv = job.h @ job.v_warm
+    assert np.array_equal(exp.v_history[0], job.v_warm) and np.array_equal(hv[0], [1.0, 0.0])
+    assert np.array_equal(hv[1:], [[2.0**-63, 0.0], [0.0, 0.0], [0.0, 0.0], [8.0, 1.0]])
+    assert fac.shifts[1] == -13 and shift_set_by(job, job.v_warm, 1) == "third"
+    assert np.real(t[0]) < 0.0 and abs(np.log2(-np.real(t[0])) - 123.5) < 0.05 and np.max(np.abs(t)) < 2.0**124
+    assert abs(np.log2(np.real(t[3])) - 58.5) < 0.05 and not np.any(t[1:3]) and not np.any(np.imag(t))
+    assert held < 2.0**65 and len(lone_premises(job, exp, 1)) == 1
+    assert exp.status == 0 and exp.n == 1 and exp.emit == 2
     check_held(bench, job, exp)
     report(await run_checked(bench, [job], [exp], strict_bits=[STRICT_ALL]))
     bench.assert_clean()
