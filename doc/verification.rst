@@ -939,15 +939,22 @@ Algorithm
        before the rows were scaled, completes without ``NUMERIC``.)
      - ``numeric_flag``, ``top_numeric``, ``top_numeric_job``
    * - a pivot of the scaled R'_k above the largest wide value sets ``NUMERIC``: two interfering
-       layers near 2^54 and near 2^66 against a noise power of 2^-126, so s_0 = -13 and R'_0 lies
-       above 2^226 sigma_0^2 (near 2^109, inside the wide range, and near 2^133, above it). The
-       user's rate is exactly zero, its layer is absent and its column of V is zero.
+       layers near 2^66 against a noise power of 2^-126, so R'_0 itself lies near 2^133, above the
+       wide range, and the last term sets s_0 = 0. The user's rate is exactly zero, its layer is
+       absent and its column of V is zero.
      - ``test_range_user.test_scaled_pivot_saturates_numeric`` (a user of one row and one of two
-       rows at each level, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
+       rows, ``NUMERIC``, ``MU0_INFEASIBLE`` and ``SEARCH_FAIL`` compared exactly)
+     - not measured
+   * - R'_k far above 2^226 sigma_k^2 while inside the wide range: the same users with layers near
+       2^54 and near 2^62 against a noise power of 2^-126, so R'_0 lies near 2^109 with s_0 near -6
+       from the fourth term, and near 2^125 with s_0 = 0 from the last term. The jobs complete
+       without ``NUMERIC`` and with a nonzero rate for that user.
+     - ``test_range_user.test_smallest_noise_in_scaled_range`` (a user of one row and one of two
+       rows at each level, the three bits compared exactly)
      - not measured
    * - interference 2^126 or more above the noise with R'_k in range: a noise power of 2^-120
        against two interfering layers near 2^16, so R'_k scaled by the noise term alone
-       (R'_k 2^120) would lie above the wide range while R'_k is far from singular. The last term
+       (R'_k 2^120) would lie above the wide range while R'_k is far from singular. The third term
        of the rule sets s_0, and the job completes without ``NUMERIC`` with a nonzero rate for
        that user.
      - ``test_range_user.test_strong_interference_in_scaled_range`` (a user of one row and one of
@@ -959,19 +966,31 @@ Algorithm
        model, V against the model
      - ``test_range_user.test_fixed_two_user_job``
      - not measured
+   * - the same job with row exponent 61 (H = 2^60 [1 0 0 0; 1 1 0 0]) and sigma^2 = 0x052AAAAB
+       (2^-115 / 3), so that each user's R'_k lies near 2^118.4 at the start, 2^235 above its
+       noise, and the fourth term sets both s_k: status 0, WSR_1 = log2 10 and mu = 1.2275 in the
+       model, V against the model
+     - ``test_range_user.test_fixed_two_user_job_noise_2_235_below``
+     - not measured
    * - interference near the noise beside a layer far above it (M = 4, K = 2, N = (1, 2),
        d = (1, 1), alpha = 1, sigma^2 = 1, a warm start, I = 1, R = 3, P = 8, H rows
        (0, 0, 2^60, 0), (0, 2^60, 2^60, 0) and (2^60, 0, 2^60, 0), warm V columns
        (0, 0, 11469 2^-74, 0) and (0, 2, 0, 0)). User 1 receives its own layer at 2^61 and user
-       0's near 0.7, so the last term sets s_1 = 50 and the interference is held near
+       0's near 0.7, so the third term sets s_1 = 50 and the interference is held near
        0.7 2^-50. The model's T_1 must equal the closed form from the unscaled R'_1, with
        status 0, and the emitted V is compared with the model's.
      - ``test_range_user.test_interference_near_noise_beside_strong_layer``
      - not measured
    * - two and three single-row users drawn at 10 to 20 dB of P = 2^16 (M from 4 to 8), each
        noise power then lowered to 2^-129 of the interference that the user receives at the
-       start, so the last term sets every s_k, with status 0 and n = 2
+       start, so the third term sets every s_k, with status 0 and n = 2
      - ``test_range_user.test_noise_far_below_interference`` (seeds 0 to 3 of each)
+     - not measured
+   * - the same drawn users with each noise power lowered to 2^-235 of the interference at the
+       start, after the channel is raised by the power of two that puts the interference near
+       2^118. In the model's runs every R'_k stays below 2^126 and every sigma_k^2 above 2^-125,
+       and the fourth term sets every s_k, with status 0 and n = 2.
+     - ``test_range_user.test_noise_2_235_below_interference`` (seeds 0 to 3 of each)
      - not measured
    * - a two-row user whose second row receives no interference at all (rows on distinct
        antennas, its own layer 10 dB above the noise there) while its first row receives
@@ -980,12 +999,12 @@ Algorithm
      - ``test_range_user.test_row_without_interference`` (seeds 0 to 2)
      - not measured
    * - a single-row user whose largest part's square lies 2^95, 2^135, 2^175 and 2^215 above its
-       noise, beside a two-stream user at 10 dB, so the last term sets s_0 and the scaled rows and
+       noise, beside a two-stream user at 10 dB, so the third term sets s_0 and the scaled rows and
        R'_0 reach about 2^58 and 2^115, with W_0 times the largest diagonal of R'_0 up to
        2^215.6 sigma_0^2. The jobs of a seed differ only by powers of two and by a noise power
        below half an ulp of every sum it enters, so the block must write the same record and V at
        every ratio.
-     - ``test_range_user.test_last_term_sets_shift`` (seeds 0 and 1)
+     - ``test_range_user.test_third_term_sets_shift`` (seeds 0 and 1)
      - not measured
    * - the lone single-stream form at an SNR and an INR of 2^64 at the top level (K = 2,
        N = (1, 4), d = (1, 1), sigma^2 = 2, a warm V = [e_0 e_1] with P = 2, user 1's own layer on
@@ -996,17 +1015,36 @@ Algorithm
    * - the lone single-stream form with a large weight at the top level, each job against the
        model with the status bits compared exactly. One user (N = d = 1, alpha = 1024,
        sigma^2 = 1, H = (1, 1, 1, 1), a matched-filter start, P = 2^118, I = 1, R = 3), so that
-       HV = 2^60, W = 1 + 2^120, T = 32 and the last term sets s = 50, with status 0, mu = 0 and
+       HV = 2^60, W = 1 + 2^120, T = 32 and the third term sets s = 50, with status 0, mu = 0 and
        V_2 emitted. Two users on disjoint antennas (N = (2, 2), d = (2, 1), I = 2, R = 3), the
-       second with alpha = 1.05e6 and W near 2^110 at P = 2^40, where the last term sets s_1,
+       second with alpha = 1.05e6 and W near 2^110 at P = 2^40, where the third term sets s_1,
        and with alpha = 2^80 and W near 2^86 at P = 2^50, where the row term sets s_1 and
        sqrt(alpha) W reaches 2^126. Both end with status 0, n = 2 and mu > 0. The conditions of
-       the range (W_k below 2^125, W_k times the largest diagonal of R'_k below
-       2^224 sigma_k^2, sqrt(alpha_k) W_k below 2^127, alpha_k below 2^28 where the last term
-       sets s_k, no pivot replaced) are asserted on the model's run in every iteration.
+       the range (W_k below 2^125, every diagonal entry of R'_k below 2^127, no pivot replaced,
+       and p W_k below 2^127 for the last pivot p of the scaled R'_k) are asserted on the model's
+       run in every iteration.
      - ``test_range_user.test_lone_form_weight_1024``,
        ``test_range_user.test_lone_form_weight_2_20_beside_two_streams``,
        ``test_range_user.test_lone_form_weight_2_80_row_term``
+     - not measured
+   * - a weight of 2^-126 (M = 4, K = 1, N = d = 1, sigma^2 = 2^-40, P = 1, a warm start, I = 1,
+       R = 3, h = 2^56 (1, 1, 0, 0) and V_1 = 2^-140 (32767, -32766, 0, 0), so HV = 2^-84). T lies
+       at 2^-107, G = 2^-51 (1, 1, 0, 0), B = 2^-101 and D = 2^-63 in the model, and the job ends
+       with status 0, mu = 0 and V_2 = 2^-13 (1, 1, 0, 0).
+     - ``test_range_user.test_small_weight_t_in_range``
+     - not measured
+   * - the single-stream form's D with sqrt(alpha) W above 2^128 (M = 4, K = 1, N = d = 1,
+       sigma^2 = 1, h = (1, 1, 1, 1), a warm start with V_1 = a (1, 1, 1, 0), I = 1, R = 3):
+       alpha = 2^66, P = 2^96 and a = 2^46, and alpha = 256, P = 2^124 and 3a = 2^62.25. Both end
+       with status 0, mu = 0 and V_2 = W / (12 a) (1, 1, 1, 1), 3 2^44 (1, 1, 1, 1) in the first.
+     - ``test_range_user.test_lone_form_d_large_weight``
+     - not measured
+   * - the single-stream form with the largest weight on the last user (M = 4, K = 2, N = (1, 4),
+       d = (1, 1), P = 2, a warm V = [e_0 e_1], I = 1, R = 3). User 1 has alpha = 2^127 and
+       sigma^2 = 2^-126, and receives user 0's layer at 2^-63 on its row 0 and at 8 on its row 3
+       beside its own layer at 1 on row 3, so the third term sets s_1 = -13 and T_1 lies near
+       (-2^123.5, 0, 0, 2^58.5). The job ends with status 0 and the constraint active.
+     - ``test_range_user.test_lone_form_cross_term_largest_weight``
      - not measured
    * - a single-stream user of one row whose sigma_k^2 W_k lies above the largest wide value while
        every entry of R'_k stays below 2^127 (rows at 2^65, sigma^2 near 2^123), mu = 0 and V_3
