@@ -786,19 +786,35 @@ def user_parts(job, hv, k):
     return [p for z in rows for p in (z.real, z.imag) if p != 0]
 
 
-def last_term(sigma2):
+def third_term(sigma2):
     return (exponent(sigma2) + 100) // 2
 
 
+def shift_rule(noise, row=None):
+    """s_k from the unbiased exponents of sigma_k^2 and of the largest part (None for an all-zero
+    user), and the term that sets it: noise, rows, third, fourth or last."""
+    shift, term = noise // 2, "noise"
+    if row is not None and row + 4 > shift:
+        shift, term = row + 4, "rows"
+    if (noise + 100) // 2 < shift:
+        shift, term = (noise + 100) // 2, "third"
+    if row is not None and row - 60 > shift:
+        shift, term = row - 60, "fourth"
+    if (noise + 126) // 2 < shift:
+        shift, term = (noise + 126) // 2, "last"
+    return shift, term
+
+
 def row_scale(job, hv, k):
-    """s_k = min(max(floor(e_k / 2), h_k + 4), floor((e_k + 100) / 2)) and the term that sets it:
-    noise, rows or last."""
-    noise, last = exponent(job.sigma2[k]) // 2, last_term(job.sigma2[k])
+    """s_k of user k and the term that sets it."""
     parts = user_parts(job, hv, k)
-    low = max(noise, max(exponent(p) for p in parts) + 4) if parts else noise
-    if low > last:
-        return last, "last"
-    return low, "rows" if low > noise else "noise"
+    row = max(128 if math.isinf(p) else exponent(p) for p in parts) if parts else None
+    return shift_rule(exponent(job.sigma2[k]), row)
+
+
+def weight_split(alpha):
+    """a_k = floor(f_k / 2) for f_k the unbiased exponent of alpha_k."""
+    return exponent(alpha) // 2
 
 
 def largest_square(job, hv, k):
@@ -905,7 +921,7 @@ async def test_lone_user_num_saturates(dut):
     """The lone single-stream user's NUM = p_3 W_1 above the range at s_1, while W_1 stays below
     2^125 and R'_1 inside the wide range. K = 2, N = (1, 4), d = (1, 1), alpha = 1, sigma^2 of 2
     for user 0 and 2^-60 for user 1, whose own layer lies on its rows 0 to 2 at an SNR of 2^98
-    and user 0's layer on its row 3 at an INR of 2^160. The last term sets s_1 to 20, and W_1 p_3
+    and user 0's layer on its row 3 at an INR of 2^160. The third term sets s_1 to 20, and W_1 p_3
     lies above 2^224 sigma_1^2. NUMERIC must be set and T_1 must be zero. The rates, D and user
     0's T are held to float64."""
     harness = await setup(dut, 19)
@@ -914,7 +930,7 @@ async def test_lone_user_num_saturates(dut):
     shift, term = row_scale(job, hv, 1)
     peak = np.max(np.diag(interference(job, hv, 1)).real)
     assert weight < 2.0 ** 125 and peak < WIDE_MAX, f"W_1 {weight:.3g}, R'_1 up to {peak:.3g}"
-    assert (shift, term) == (20, "last"), (shift, term)
+    assert (shift, term) == (20, "third"), (shift, term)
     assert weight * peak > 2.0 ** 224 * job.sigma2[1], "W_1 R'_1 inside the range of step 2"
     assert num * 2.0 ** (-2 * shift) > WIDE_MAX, f"NUM in range at s_1 = {shift}"
     job.drive(dut)
@@ -973,21 +989,21 @@ def lone_weight_hv(rng, job, k, weight, inr):
 
 def lone_premises(job, hv, k, ref):
     """The conditions of the interface specification under which no value of step 2 saturates,
-    checked on the float64 values of user k, and T_k 2^s_k above the flush level. Returns W_k,
-    s_k and the term that sets it."""
+    checked on the float64 values of user k, and the held T_k 2^(s_k - a_k) above the flush
+    level. Returns W_k, s_k and the term that sets it."""
     weight = ref[k]["w"][0, 0].real
-    alpha, sigma2 = job.alpha[k], job.sigma2[k]
     r_mat = interference(job, hv, k)
-    peak = np.max(np.diag(r_mat).real)
+    diagonal = np.diag(r_mat).real
     pivots = np.diag(np.linalg.cholesky(r_mat)).real ** 2
     shift, term = row_scale(job, hv, k)
+    last = pivots[-1] if job.nrx[k] == 4 else job.sigma2[k]
+    product = last * 2.0 ** (-2 * shift) * weight
     assert weight < 2.0 ** 125, f"W_k {weight:.4g}"
-    assert weight * peak < 2.0 ** 224 * sigma2, f"W_k R'_k up to {weight * peak / sigma2:.3g}"
-    root = math.sqrt(alpha)
-    assert root * weight < 2.0 ** 127, f"sqrt(alpha) W_k {root * weight:.4g}"
-    assert term != "last" or alpha < 2.0 ** 28, f"alpha {alpha:.4g} with the last term"
-    assert np.all(pivots > 2.0 ** -16 * np.diag(r_mat).real), f"pivots {pivots} near cancellation"
-    assert np.linalg.norm(ref[k]["t"]) * 2.0 ** shift > 2.0 ** -100, "T_k 2^s_k near the flush"
+    assert np.max(diagonal) < 2.0 ** 127, f"R'_k up to {np.max(diagonal):.4g}"
+    assert product < 2.0 ** 127, f"p W_k {product:.4g} at s_k = {shift}"
+    assert np.all(pivots > 2.0 ** -16 * diagonal), f"pivots {pivots} near cancellation"
+    held = np.linalg.norm(ref[k]["t"]) * 2.0 ** (shift - weight_split(job.alpha[k]))
+    assert held > 2.0 ** -100, "held T_k near the flush"
     return weight, shift, term
 
 
@@ -1039,7 +1055,7 @@ async def test_lone_user_large_weight(dut):
     under 2^125, within sqrt(alpha_k) W_k < 2^127, for users of one and four rows run alone,
     second of two or last of five, with the other layers at 2^2 to 2^10 times the noise. The first
     case is a lone user of one row with alpha = 1024, sigma^2 = 1 and HV = 2^60, so W = 1 + 2^120,
-    T = 32 and the last term sets s_k to 50. Every premise of the range is asserted from the
+    T = 32 and the third term sets s_k to 50. Every premise of the range is asserted from the
     case's numbers, NUMERIC must be clear, and T, D and the rates of every user are held to
     float64."""
     harness = await setup(dut, 29)
@@ -1048,7 +1064,7 @@ async def test_lone_user_large_weight(dut):
     hv = np.array([[2.0 ** 60]], dtype=complex)
     ref, _ = user_reference(job, hv)
     assert ref[0]["w"][0, 0] == 1 + 2.0 ** 120 and abs(ref[0]["t"][0, 0] - 32) < 2.0 ** -40, ref
-    assert row_scale(job, hv, 0) == (50, "last")
+    assert row_scale(job, hv, 0) == (50, "third")
     cases = [(job, hv, 0, "alpha 1024, HV 2^60")]
     index = 0
     for nrx in (1, 4):
@@ -1064,7 +1080,7 @@ async def test_lone_user_large_weight(dut):
                 index += 1
     misses, seen, terms = await run_lone_cases(dut, harness, cases)
     assert seen == {(0, 0), (1, 0), (1, 1)}, f"lone form seen at (core, bank) {seen}"
-    assert {"last", "rows"} <= terms, f"s_k set by {terms} only"
+    assert {"third", "rows"} <= terms, f"s_k set by {terms} only"
     assert not misses, f"{len(misses)} misses in the lone form"
 
 
@@ -1076,12 +1092,11 @@ HEAVY_CASES = ((2.0 ** 40, 2.0 ** 86), (2.0 ** 64, 2.0 ** 62), (2.0 ** 80, 2.0 *
 
 @cocotb.test()
 async def test_lone_user_heavy_weight(dut):
-    """The lone single-stream form with alpha_k from 2^40 to 2^100, which the range allows where
-    the last term does not set s_k, and sqrt(alpha_k) W_k up to 2^126: users of one and four rows
-    run alone, second of two or last of five, W_k from 2^60 to 2^86 and the other layers at 2^2
-    to 2^10 times the noise. The premises are asserted as in test_lone_user_large_weight, with
-    the row term setting s_k in every case. NUMERIC must be clear, and T, D and the rates of
-    every user are held to float64."""
+    """The lone single-stream form with alpha_k from 2^40 to 2^100 and sqrt(alpha_k) W_k up to
+    2^126: users of one and four rows run alone, second of two or last of five, W_k from 2^60 to
+    2^86 and the other layers at 2^2 to 2^10 times the noise. The premises are asserted as in
+    test_lone_user_large_weight, with the row term setting s_k in every case. NUMERIC must be
+    clear, and T, D and the rates of every user are held to float64."""
     harness = await setup(dut, 30)
     rng = np.random.default_rng(48)
     cases = []
@@ -1173,7 +1188,7 @@ def pivot_job(pivot, sigma2, level):
 async def test_pivot_in_range_by_row_scale(dut):
     """A part at 2^75 on the first or the second row of R'_0, against a noise power of 2^10 or
     2^-10. The noise term alone would leave that pivot of the scaled R'_0 above the range. The
-    last term sets s_0 to 55 or 45, R'_0 lies inside the range when scaled, NUMERIC is clear, and
+    third term sets s_0 to 55 or 45, R'_0 lies inside the range when scaled, NUMERIC is clear, and
     both users are held to float64."""
     harness = await setup(dut, 17)
     for pivot, sigma2 in ((0, 2.0 ** 10), (1, 2.0 ** -10)):
@@ -1182,7 +1197,7 @@ async def test_pivot_in_range_by_row_scale(dut):
         diagonal = np.diag(interference(job, hv, 0)).real
         noise_shift = exponent(sigma2) // 2
         assert diagonal[pivot] * 2.0 ** (-2 * noise_shift) > WIDE_MAX, "case misbuilt"
-        assert term == "last" and np.max(diagonal) * 2.0 ** (-2 * shift) < WIDE_MAX, (shift, term)
+        assert term == "third" and np.max(diagonal) * 2.0 ** (-2 * shift) < WIDE_MAX, (shift, term)
         got, _, worst = await one_job(dut, harness, job, hv)
         assert got["numeric"] == 0, f"pivot {pivot} of R'_0 flagged"
         dut._log.info(f"pivot {pivot}: s_0 {shift}, worst {worst:.2e}")
@@ -1192,7 +1207,7 @@ async def test_pivot_in_range_by_row_scale(dut):
 async def test_weak_row_beside_last_term(dut):
     """The job of test_pivot_in_range_by_row_scale with the part at 2^75 on the second row and
     sigma_0^2 of 1 or 1/2. The first row's interfering part (0.5) has a square of 1/4, a fifth or
-    a third of R'_0[0, 0], beside a square of 2^151 on the second row. The last term sets s_0 to
+    a third of R'_0[0, 0], beside a square of 2^151 on the second row. The third term sets s_0 to
     50 or 49, and that square is 2^-102 or 2^-100 when scaled, inside the range. NUMERIC must be
     clear and both users are held to float64."""
     harness = await setup(dut, 27)
@@ -1200,7 +1215,7 @@ async def test_weak_row_beside_last_term(dut):
         job, hv = pivot_job(1, sigma2, 2.0 ** 75)
         shift, term = row_scale(job, hv, 0)
         weak = abs(hv[0, 1]) ** 2
-        assert term == "last" and largest_square(job, hv, 0) > 2.0 ** 90 * sigma2, (shift, term)
+        assert term == "third" and largest_square(job, hv, 0) > 2.0 ** 90 * sigma2, (shift, term)
         assert weak * 2.0 ** (-2 * shift) >= WIDE_MIN, (shift, weak)
         assert weak > interference(job, hv, 0)[0, 0].real / 8, "the weak square is negligible"
         got, _, worst = await one_job(dut, harness, job, hv)
@@ -1221,7 +1236,7 @@ async def test_flushed_square_beside_last_term(dut):
             job, hv = pivot_job(pivot, sigma2, 2.0 ** 75)
             shift, term = row_scale(job, hv, 0)
             hv[1 - pivot, 1] = 0.75 * 2.0 ** (shift - 63)
-            assert row_scale(job, hv, 0) == (last_term(sigma2), "last"), (shift, term)
+            assert row_scale(job, hv, 0) == (third_term(sigma2), "third"), (shift, term)
             assert largest_square(job, hv, 0) > 2.0 ** 90 * sigma2
             noise = sigma2 * 2.0 ** (-2 * shift)
             flushed = abs(hv[1 - pivot, 1]) ** 2 * 2.0 ** (-2 * shift)
@@ -1237,17 +1252,16 @@ async def test_flushed_square_beside_last_term(dut):
 @cocotb.test()
 async def test_numeric_saturated_pivot(dut):
     """A pivot of the scaled R'_0 that saturates sets NUMERIC, the first pivot and a later one.
-    With sigma_0^2 = 2^-60 the last term caps s_0 at 20, and a part at 2^84 puts R'_0 near 2^169,
-    above 2^226 sigma_0^2, and its scaled diagonal near 2^129. The other user is held to
+    With sigma_0^2 = 2^-60 and a part at 2^100, the last term caps s_0 at 33, R'_0 lies near 2^201,
+    above the wide range, and its scaled diagonal near 2^135. The other user is held to
     float64."""
     harness = await setup(dut, 20)
     for pivot in (0, 1):
-        job, hv = pivot_job(pivot, 2.0 ** -60, 2.0 ** 84)
+        job, hv = pivot_job(pivot, 2.0 ** -60, 2.0 ** 100)
         shift, term = row_scale(job, hv, 0)
         diagonal = np.diag(interference(job, hv, 0)).real
         scaled = diagonal * 2.0 ** (-2 * shift)
-        assert (shift, term) == (20, "last") and diagonal[pivot] > WIDE_MAX, (shift, term)
-        assert diagonal[pivot] > 2.0 ** 226 * job.sigma2[0], diagonal
+        assert (shift, term) == (33, "last") and diagonal[pivot] > WIDE_MAX, (shift, term)
         assert scaled[pivot] > WIDE_MAX and scaled[0 if pivot else 1] < WIDE_MAX, scaled
         job.drive(dut)
         ref, _ = user_reference(job, hv)
@@ -1269,6 +1283,16 @@ def below_interference(job, hv, ratio):
     return ratios
 
 
+def fixed_two_user_job(sigma2_bits, scale):
+    """The HV of a matched-filter start of H rows scale (1, 0, 0, 0) and scale (1, 1, 0, 0) at
+    P = 1, both users with one row, one stream, alpha = 1 and the same sigma^2."""
+    root = ust_fp.fp24_to_float(ust_fp.float_to_fp24(3.0 ** -0.5))
+    sigma2 = wf(sigma2_bits)
+    job = Job([1, 1], [1, 1], [1.0, 1.0], [sigma2, sigma2])
+    hv = round_hv(np.array([[1, 1], [1, 2]], dtype=complex) * scale * root)
+    return job, hv, [received(job, hv, k)[0, 0].real / sigma2 for k in range(2)]
+
+
 @cocotb.test()
 async def test_interference_2_129_above_noise(dut):
     """Single-row users whose noise power lies 2^129 below the interference that each receives.
@@ -1278,11 +1302,7 @@ async def test_interference_2_129_above_noise(dut):
     to float64 and NUMERIC must be clear."""
     harness = await setup(dut, 21)
     rng = np.random.default_rng(41)
-    root = ust_fp.fp24_to_float(ust_fp.float_to_fp24(3.0 ** -0.5))
-    sigma2 = wf(0x022A_AAAB)
-    job = Job([1, 1], [1, 1], [1.0, 1.0], [sigma2, sigma2])
-    hv = np.array([[16 * root, 16 * root], [16 * root, 32 * root]], dtype=complex)
-    jobs = [(job, hv, [received(job, hv, k)[0, 0].real / sigma2 for k in range(2)])]
+    jobs = [fixed_two_user_job(0x022A_AAAB, 16.0)]
     for index in range(6):
         users = 2 + index % 2
         job = Job([1] * users, [1] * users, [rng.uniform(0.5, 2.0) for _ in range(users)],
@@ -1336,7 +1356,7 @@ async def test_zero_interference_row_beside_2_129(dut):
 async def test_last_term_sets_shift(dut):
     """sigma^2 = 2^-60 for four users of two rows, with the rows at 2^20 and 2^-20: both rows
     of user 0 high, user 1 high then low, user 2 low then high and both rows of user 3 low. For
-    users 0 to 2 the largest part's square lies above 2^90 sigma^2, so the last term sets s_k
+    users 0 to 2 the largest part's square lies above 2^90 sigma^2, so the third term sets s_k
     to 20 and the scaled noise power to 2^-100. User 3 takes s_k from its rows. NUMERIC must be
     clear and every user is held to float64."""
     harness = await setup(dut, 23)
@@ -1351,7 +1371,7 @@ async def test_last_term_sets_shift(dut):
     shifts = [row_scale(job, hv, k) for k in range(job.k)]
     for k in range(3):
         assert largest_square(job, hv, k) > 2.0 ** 90 * job.sigma2[k], k
-        assert shifts[k] == (20, "last"), shifts
+        assert shifts[k] == (20, "third"), shifts
         assert job.sigma2[k] * 2.0 ** (-2 * shifts[k][0]) == 2.0 ** -100, k
     assert shifts[3][1] == "rows", shifts
     got, _, worst = await one_job(dut, harness, job, hv)
@@ -1370,8 +1390,7 @@ async def test_spare_lanes_ignored(dut):
     """The lanes at or above L hold saturated, very large and very small parts, and the results
     must be those of the same job with zeros there, bit for bit, and held to float64. User 1
     (sigma^2 = 1, a row at 2^-100) and user 2 (sigma^2 = 2^40, rows at 2^-60) have parts that
-    flush if s_k is raised to the last term (50 and 70), which a saturated spare part would
-    do."""
+    flush if s_k is raised to 63 and 70, the shifts that a saturated spare part would give."""
     harness = await setup(dut, 24)
     rng = np.random.default_rng(44)
     job = make_job(rng, [2, 1, 3], [1, 1, 2])
@@ -1382,8 +1401,8 @@ async def test_spare_lanes_ignored(dut):
     hv = user_rows(job, hv, 2, 2.0 ** -60)
     assert build()["lanes"] > job.l
     for k in (1, 2):
-        last = last_term(job.sigma2[k])
-        assert max(abs(p) for p in user_parts(job, hv, k)) * 2.0 ** -last < WIDE_MIN, k
+        raised = shift_rule(exponent(job.sigma2[k]), 128)[0]
+        assert max(abs(p) for p in user_parts(job, hv, k)) * 2.0 ** -raised < WIDE_MIN, k
     patterns = [high << 32 | low for high in SPARE_PARTS for low in SPARE_PARTS[::-1]]
     results = []
     for spare in ([0], patterns):
@@ -1403,8 +1422,8 @@ async def test_flushed_parts_beside_small_part(dut):
     """Users whose rows hold one small nonzero part in an own layer, every other part a zero
     with a random sign and fraction. h_k must come from that part. With sigma^2 = 2^-100 and the
     part near 2^-40 the row term sets s_k. With sigma^2 = 1 and the part near 2^-100 the noise
-    term sets it, and the part would flush if the zeros raised s_k to the last term (50).
-    NUMERIC must be clear and every user is held to float64."""
+    term sets it, and the part would flush if the zeros raised s_k to 63, the shift of a
+    saturated part. NUMERIC must be clear and every user is held to float64."""
     harness = await setup(dut, 25)
     rng = np.random.default_rng(45)
     for sigma2, level, term in ((2.0 ** -100, 2.0 ** -40, "rows"), (1.0, 2.0 ** -100, "noise")):
@@ -1424,7 +1443,8 @@ async def test_flushed_parts_beside_small_part(dut):
             if term == "rows":
                 assert shift == max(exponent(part.real), exponent(part.imag)) + 4, (k, shift)
             else:
-                assert abs(part) * 2.0 ** -last_term(sigma2) < WIDE_MIN, (k, part)
+                raised = shift_rule(exponent(sigma2), 128)[0]
+                assert abs(part) * 2.0 ** -raised < WIDE_MIN, (k, part)
         harness.flush_rows = {job.row0[k] + q for k in targets for q in range(job.nrx[k])}
         got, _, worst = await one_job(dut, harness, job, hv)
         harness.flush_rows = set()
