@@ -1379,6 +1379,203 @@ async def test_last_term_sets_shift(dut):
     dut._log.info(f"s_k {shifts}, worst {worst:.2e}")
 
 
+def factor_misses(job, ref, t_got, d_got):
+    """T and D of every user through the read ports against float64, listed rather than raised."""
+    misses = []
+    for k in range(job.k):
+        nrx, nstr, l0 = job.nrx[k], job.nstr[k], job.layer0[k]
+        t_mat = np.zeros((nstr, nrx), dtype=complex)
+        d_mat = np.zeros((nstr, nstr), dtype=complex)
+        for s in range(nstr):
+            for q in range(4):
+                bits = t_got[(l0 + s, q)]
+                if q < nrx:
+                    t_mat[s, q] = cwf(bits)
+                elif bits:
+                    misses.append(f"user {k} T[{l0 + s}, {q}] {bits:#x}, not zero")
+            low, high = d_got[l0 + s] & ((1 << 64) - 1), d_got[l0 + s] >> 64
+            d_mat[s, 0] = cwf(low)
+            if nstr == 2:
+                d_mat[s, 1] = cwf(high)
+            elif high:
+                misses.append(f"user {k} D high half {high:#x}, not zero")
+        for name, got, want in (("T", t_mat, ref[k]["t"]), ("D", d_mat, ref[k]["d"])):
+            with np.errstate(invalid="ignore"):
+                err = np.linalg.norm(got - want) / np.linalg.norm(want)
+            if not err <= MAT_RTOL:
+                shown = [np.array2string(m, precision=4) for m in (got, want)]
+                misses.append(f"user {k} {name} error {err:.3g}: {shown[0]} against {shown[1]}")
+    return misses
+
+
+def saturated_parts(t_got, d_got):
+    """Every saturated part read from the T and D ports."""
+    found = []
+    for name, reads, parts in (("T", t_got, 2), ("D", d_got, 4)):
+        for key, bits in reads.items():
+            for part in range(parts):
+                if bits >> (32 * part + 23) & 0xFF == 0xFF:
+                    found.append(f"{name} {key} part {part} saturated")
+    return found
+
+
+async def case_misses(dut, harness, job, hv, lone=None):
+    """One iteration with every miss against float64 listed: the rates, the WSR, NUMERIC (which
+    must be clear), T and D at pwr_d_shift = 0 and any saturated part that the ports give. lone
+    names a user that must run alone on a core. Returns the misses and the float64 factors."""
+    ref, wsr = user_reference(job, hv)
+    job.drive(dut)
+    got = await run_iteration(dut, harness, job, hv, 1)
+    t_got, d_got = await read_factors(dut, job)
+    misses = []
+    if lone is not None and not solo(job, got["where"], lone):
+        misses.append(f"user {lone} ran at {got['where'][lone]}, not alone")
+    if got["numeric"]:
+        misses.append("NUMERIC set")
+    for k in range(job.k):
+        if not rate_ok(got["rates"][k], ref[k]["rate"]):
+            misses.append(f"user {k} rate {got['rates'][k]!r}, not {ref[k]['rate']!r}")
+    if not rate_ok(wf(got["wsr"]), wsr, sum(job.alpha)):
+        misses.append(f"WSR {wf(got['wsr'])!r}, not {wsr!r}")
+    misses += factor_misses(job, ref, t_got, d_got)
+    misses += saturated_parts(t_got, d_got)
+    return misses, ref
+
+
+def report_misses(dut, misses, what):
+    for miss in misses:
+        dut._log.error(miss)
+    assert not misses, f"{len(misses)} misses {what}"
+
+
+def drawn_noise_below(rng, users, ratio, spread_db, top, bottom):
+    """Single-row users with their gains spread_db apart, the rows raised by a power of two that
+    keeps the interference each user receives below top and that interference over ratio above
+    bottom, and sigma_k^2 set ratio below it."""
+    while True:
+        job = Job([1] * users, [1] * users, [rng.uniform(0.5, 2.0) for _ in range(users)],
+                  [1.0] * users)
+        hv, _ = random_hv(rng, job, spread_db=spread_db)
+        powers = [received(job, hv, k)[0, 0].real for k in range(users)]
+        high = math.floor(math.log2(top / max(powers)) / 2)
+        low = math.ceil(math.log2(bottom * ratio / min(powers)) / 2)
+        if low <= high:
+            break
+    hv = round_hv(hv * 2.0 ** int(rng.integers(low, high + 1)))
+    return job, hv, below_interference(job, hv, ratio)
+
+
+@cocotb.test()
+async def test_interference_2_235_above_noise(dut):
+    """Single-row users whose noise power lies 2^235 below the interference that each receives,
+    with every R'_k below 2^126 and every sigma_k^2 above 2^-125. First the matched-filter start
+    of H rows 2^60 (1, 0, 0, 0) and 2^60 (1, 1, 0, 0) at P = 1 with sigma^2 = 0x052aaaab, where
+    r_0 = 1 and r_1 = log2 5, then drawn jobs of two and three users with 10 to 20 dB between
+    the users' gains. The fourth term sets every s_k. The rates, T and D are held to float64,
+    NUMERIC must be clear and no part read may be saturated."""
+    harness = await setup(dut, 31)
+    rng = np.random.default_rng(51)
+    ratio = 2.0 ** 235
+    jobs = [fixed_two_user_job(0x052A_AAAB, 2.0 ** 60)]
+    for index in range(6):
+        jobs.append(drawn_noise_below(rng, 2 + index % 2, ratio, rng.uniform(10.0, 20.0),
+                                      2.0 ** 125, 2.0 ** -124))
+    misses = []
+    for index, (job, hv, ratios) in enumerate(jobs):
+        assert all(abs(math.log2(r) - 235) < 2.0 ** -10 for r in ratios), ratios
+        for k in range(job.k):
+            peak = np.max(np.diag(interference(job, hv, k)).real)
+            assert peak < 2.0 ** 126 and job.sigma2[k] > 2.0 ** -125, (k, peak, job.sigma2[k])
+        shifts = [row_scale(job, hv, k) for k in range(job.k)]
+        assert all(term == "fourth" for _, term in shifts), shifts
+        wsr = user_reference(job, hv)[1]
+        if index == 0:
+            assert abs(wsr - math.log2(10)) < 1e-9, f"WSR {wsr} in float64"
+        found, _ = await case_misses(dut, harness, job, hv)
+        misses += [f"job {index}: {miss}" for miss in found]
+        dut._log.info(f"job {index}: K {job.k}, WSR {wsr:.5g} in float64, s_k {shifts}, "
+                      f"{len(found)} misses")
+    report_misses(dut, misses, "with the noise 2^235 below the interference")
+
+
+@cocotb.test()
+async def test_tiny_weight_t_in_range(dut):
+    """One user, N = d = 1, alpha = 2^-126, sigma^2 = 2^-40 and HV = 2^-84, the first iteration
+    of a warm start with H row 2^56 (1, 1, 0, 0) and V column 2^-140 (32767, -32766, 0, 0).
+    s_0 = -20 from the noise term and a_0 = -63, so T_0 = 2^-107 lies in range as held and as read
+    at the T port. float64 gives W_0 = 1, r_0 = 0, T_0 = 2^-107 and D_0 = 2^-63, and the port
+    values are held to it with NUMERIC clear."""
+    harness = await setup(dut, 32)
+    job = Job([1], [1], [2.0 ** -126], [2.0 ** -40])
+    hv = round_hv(np.array([[2.0 ** 56 * (32767 - 32766) * 2.0 ** -140]], dtype=complex))
+    ref, _ = user_reference(job, hv)
+    assert hv[0, 0] == 2.0 ** -84 and row_scale(job, hv, 0) == (-20, "noise")
+    assert weight_split(job.alpha[0]) == -63
+    assert abs(ref[0]["t"][0, 0] / 2.0 ** -107 - 1) < 2.0 ** -40, ref[0]["t"]
+    assert abs(ref[0]["d"][0, 0] / 2.0 ** -63 - 1) < 2.0 ** -40, ref[0]["d"]
+    misses, _ = await case_misses(dut, harness, job, hv, lone=0)
+    report_misses(dut, misses, "with alpha = 2^-126")
+
+
+def lone_weight_job(alpha, sigma2, part):
+    """One user, N = d = 1, whose one part of HV is part."""
+    return Job([1], [1], [alpha], [sigma2]), round_hv(np.array([[part]], dtype=complex))
+
+
+@cocotb.test()
+async def test_lone_user_d_weight_split(dut):
+    """The lone single-stream user's D_0 with sqrt(alpha_0) W_0 above the wide range. First
+    alpha = 2^66, sigma^2 = 1 and HV = 3 2^46 (H row (1, 1, 1, 1) and V column 2^46 (1, 1, 1, 0)),
+    where D_0 = 2^33 sqrt(1 + 9 2^92) and P = 2^96 gives c = -48. Then alpha = 256 and HV = 3a for
+    a = 2^62.25 / 3 in fp24, so W_0 = 1 + 2^124.5, where P = 2^124 gives c = -62. D is held to
+    float64 at pwr_d_shift = 0 and at the job's c, the rates, the WSR and T are held to float64,
+    NUMERIC must be clear and no part read may be saturated."""
+    harness = await setup(dut, 33)
+    third = ust_fp.fp24_to_float(ust_fp.float_to_fp24(2.0 ** 62.25 / 3))
+    cases = ((lone_weight_job(2.0 ** 66, 1.0, 3 * 2.0 ** 46), -48, "alpha 2^66"),
+             (lone_weight_job(256.0, 1.0, 3 * third), -62, "alpha 256"))
+    misses = []
+    for (job, hv), shift, label in cases:
+        ref, _ = user_reference(job, hv)
+        weight = ref[0]["w"][0, 0].real
+        assert weight < 2.0 ** 125 and math.sqrt(job.alpha[0]) * weight > WIDE_MAX, weight
+        found, ref = await case_misses(dut, harness, job, hv, lone=0)
+        want = ref[0]["d"][0, 0] * 2.0 ** shift
+        bits = await read_d_shifted(dut, 0, shift)
+        got = cwf(bits & ((1 << 64) - 1))
+        if bits >> 64 or not abs(got - want) <= MAT_RTOL * abs(want):
+            found.append(f"D at c = {shift}: {bits:#034x} ({got:.6g}), not {want:.6g}")
+        misses += [f"{label}: {miss}" for miss in found]
+        dut._log.info(f"{label}: W_0 2^{math.log2(weight):.2f}, D_0 {ref[0]['d'][0, 0].real:.6g}, "
+                      f"s_0 {row_scale(job, hv, 0)}, a_0 {weight_split(job.alpha[0])}, "
+                      f"{len(found)} misses")
+    report_misses(dut, misses, "in the lone user's D")
+
+
+@cocotb.test()
+async def test_lone_user_weight_2_127(dut):
+    """K = 2, N = (1, 4), d = (1, 1). User 1 runs alone with alpha = 2^127 and sigma^2 = 2^-126,
+    user 0's layer on its row 0 at 2^-63 and on its row 3 at 8, and its own layer at 1 on row 3.
+    The third term sets s_1 = -13 and a_1 = 63. T_1 is near (-2^123.5, 0, 0, 2^58.5), inside the
+    wide range, where sqrt(alpha_1) times the lone form's cross term would reach 2^128. The rates,
+    T and D of both users are held to float64, NUMERIC must be clear and no part read may be
+    saturated."""
+    harness = await setup(dut, 34)
+    job = Job([1, 4], [1, 1], [1.0, 2.0 ** 127], [1.0, 2.0 ** -126])
+    hv = np.zeros((5, 2), dtype=complex)
+    hv[0] = [0.75 - 0.5j, 0.25 + 0.5j]
+    hv[1, 0] = 2.0 ** -63
+    hv[4] = [8.0, 1.0]
+    hv = round_hv(hv)
+    ref, _ = user_reference(job, hv)
+    t_one = ref[1]["t"][0]
+    assert row_scale(job, hv, 1) == (-13, "third") and weight_split(job.alpha[1]) == 63
+    assert abs(math.log2(-t_one[0].real) - 123.5) < 0.05 and t_one[0].imag == 0, t_one
+    assert ref[1]["w"][0, 0].real < 2 and np.max(np.abs(ref[1]["t"])) < WIDE_MAX
+    misses, _ = await case_misses(dut, harness, job, hv, lone=1)
+    report_misses(dut, misses, "with alpha = 2^127")
+
+
 # wide parts for the lanes at or above L: saturation of each sign, saturation with a nonzero
 # fraction, the largest and smallest finite values, 2^100, 2^-100 and flushed zeros
 SPARE_PARTS = (0x7F80_0000, 0xFF80_0000, 0x7FC0_0001, 0x7F7F_FFFF, 0xFF7F_FFFF, 0x0080_0000,
