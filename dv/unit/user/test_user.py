@@ -1173,6 +1173,90 @@ async def test_d_shift(dut):
     assert not misses, f"{len(misses)} misses of D 2^shift"
 
 
+def edge_shifts(parts):
+    """The values of c that take each nonzero part to the lowest and highest exponent of the
+    wide range and one step past each, within the port's signed range."""
+    shifts = set()
+    for part in parts:
+        if part:
+            top = exponent(part)
+            shifts |= {-126 - top, -127 - top, 127 - top, 128 - top}
+    low, high = -(1 << (D_SHIFT_W - 1)), (1 << (D_SHIFT_W - 1)) - 1
+    return sorted(c for c in shifts if low <= c <= high)
+
+
+def d_edge_job(rng):
+    """User 0 of two rows and two streams with alpha = 1.5 2^101 and its own layers near 2^20 and
+    2^12, users 1 and 2 of one row with alpha = 2^-126 and 1.25 2^-126 and their own layers at
+    2^55 and near 1.7, and user 3 of one row with alpha = 1.5 2^127 and its own layer at 1/2.
+    sigma^2 = 1 and the other layers lie near 1/4 on every row."""
+    job = Job([2, 1, 1, 1], [2, 1, 1, 1],
+              [wf(0x7240_0000), 2.0 ** -126, 1.25 * 2.0 ** -126, wf(0x7F40_0000)], [1.0] * 4)
+    shape = (job.n, job.l)
+    hv = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / 4
+    hv[0:2, 0] *= 2.0 ** 22
+    hv[0:2, 1] *= 2.0 ** 14
+    for row, level in ((2, 2.0 ** 55), (3, 1.7), (4, 0.5)):
+        hv[row, row] = level * np.exp(2j * math.pi * rng.random())
+    return job, round_hv(hv)
+
+
+@cocotb.test()
+async def test_d_shift_weight_edges(dut):
+    """D through the read port at values of pwr_d_shift c that take each part of D 2^c to either
+    edge of the wide range and one step past it, for the users of d_edge_job: weights near 2^101
+    and 2^127 with W near 2^40 and near 1, and weights near 2^-126 with W near 2^110 and near
+    4. The port applies
+    2^(a_k + c) to the held D_k 2^-a_k, a factor that lies outside the wide range for some of
+    these c while the part it gives is inside. At c = -a_k, where the port gives the held value, D
+    is held to float64. At every other c each part must be that read times 2^(c + a_k) by the
+    format's rules: +0 below the range and saturation of its sign above. Every user must reach
+    all three outcomes, and users 0 and 1 an in-range part with a_k + c below -126."""
+    harness = await setup(dut, 36)
+    rng = np.random.default_rng(56)
+    job, hv = d_edge_job(rng)
+    ref, wsr = user_reference(job, hv)
+    assert wsr < 2.0 ** 127, f"WSR {wsr:.4g}"
+    for k in range(job.k):
+        weight = np.max(np.abs(ref[k]["w"]))
+        assert weight < 2.0 ** 125 and np.max(np.abs(ref[k]["t"])) >= 2.0 ** -120, (k, ref[k])
+    misses, ref = await case_misses(dut, harness, job, hv)
+    kinds = {k: dict(flushed=0, saturated=0, scaled=0, beyond=0) for k in range(job.k)}
+    for k in range(job.k):
+        split = weight_split(job.alpha[k])
+        layers = range(job.layer0[k], job.layer0[k] + job.nstr[k])
+        base = {layer: await read_d_shifted(dut, layer, -split) for layer in layers}
+        d_mat = np.array([[cwf(base[layer] >> (64 * col) & ((1 << 64) - 1))
+                           for col in range(job.nstr[k])] for layer in layers])
+        want = ref[k]["d"] * 2.0 ** -split
+        err = np.linalg.norm(d_mat - want) / np.linalg.norm(want)
+        if not err <= MAT_RTOL:
+            misses.append(f"user {k} D at c = {-split}: error {err:.3g}")
+        parts = [p for z in ref[k]["d"].ravel() for p in (z.real, z.imag)]
+        for shift in edge_shifts(parts) + [0, -split]:
+            for layer in layers:
+                got = await read_d_shifted(dut, layer, shift)
+                for part in range(4):
+                    held = base[layer] >> (32 * part) & 0xFFFF_FFFF
+                    bits = got >> (32 * part) & 0xFFFF_FFFF
+                    expected = w(math.ldexp(wf(held), shift + split))
+                    if held >> 23 & 0xFF:
+                        field = expected >> 23 & 0xFF
+                        kind = ("flushed" if not field else "saturated" if field == 0xFF
+                                else "scaled")
+                        kinds[k][kind] += 1
+                        if kind == "scaled" and split + shift < -126:
+                            kinds[k]["beyond"] += 1
+                    if bits != expected:
+                        misses.append(f"user {k} c {shift}: D row {layer} part {part} "
+                                      f"{bits:#010x}, not {expected:#010x}")
+    dut._log.info(f"a_k {[weight_split(a) for a in job.alpha]}, nonzero parts by result: {kinds}")
+    for k in range(job.k):
+        assert min(kinds[k][kind] for kind in ("flushed", "saturated", "scaled")) > 0, kinds
+    assert kinds[0]["beyond"] and kinds[1]["beyond"], kinds
+    report_misses(dut, misses, "of D 2^c")
+
+
 def pivot_job(pivot, sigma2, level):
     """User 0 of two rows with a part at level on row pivot of the other user's layer."""
     job = Job([2, 1], [1, 1], [1.0, 1.0], [sigma2, 1.0])
