@@ -13,6 +13,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import ust_fp
+import ust_model
 
 CLOCK_NS = 2.5
 RD_LAT = 2
@@ -806,10 +807,14 @@ def shift_rule(noise, row=None):
 
 
 def row_scale(job, hv, k):
-    """s_k of user k and the term that sets it."""
+    """s_k of user k and the term that sets it, checked against the reference model's s_k."""
     parts = user_parts(job, hv, k)
     row = max(128 if math.isinf(p) else exponent(p) for p in parts) if parts else None
-    return shift_rule(exponent(job.sigma2[k]), row)
+    shift, term = shift_rule(exponent(job.sigma2[k]), row)
+    rows = hv[job.row0[k]:job.row0[k] + job.nrx[k], :job.l]
+    model = ust_model.user_shift(rows, job.sigma2[k])
+    assert shift == model, f"user {k}: s_k {shift} by the {term} term, {model} in the model"
+    return shift, term
 
 
 def weight_split(alpha):
