@@ -818,8 +818,8 @@ def row_scale(job, hv, k):
 
 
 def weight_split(alpha):
-    """a_k = floor(f_k / 2) for f_k the unbiased exponent of alpha_k."""
-    return exponent(alpha) // 2
+    """a_k = floor(f_k / 2) + 1 for f_k the unbiased exponent of alpha_k."""
+    return exponent(alpha) // 2 + 1
 
 
 def largest_square(job, hv, k):
@@ -1591,7 +1591,7 @@ async def test_interference_2_235_above_noise(dut):
 async def test_tiny_weight_t_in_range(dut):
     """One user, N = d = 1, alpha = 2^-126, sigma^2 = 2^-40 and HV = 2^-84, the first iteration
     of a warm start with H row 2^56 (1, 1, 0, 0) and V column 2^-140 (32767, -32766, 0, 0).
-    s_0 = -20 from the noise term and a_0 = -63, so T_0 = 2^-107 lies in range as held and as read
+    s_0 = -20 from the noise term and a_0 = -62, so T_0 = 2^-107 lies in range as held and as read
     at the T port. float64 gives W_0 = 1, r_0 = 0, T_0 = 2^-107 and D_0 = 2^-63, and the port
     values are held to it with NUMERIC clear."""
     harness = await setup(dut, 32)
@@ -1599,7 +1599,7 @@ async def test_tiny_weight_t_in_range(dut):
     hv = round_hv(np.array([[2.0 ** 56 * (32767 - 32766) * 2.0 ** -140]], dtype=complex))
     ref, _ = user_reference(job, hv)
     assert hv[0, 0] == 2.0 ** -84 and row_scale(job, hv, 0) == (-20, "noise")
-    assert weight_split(job.alpha[0]) == -63
+    assert weight_split(job.alpha[0]) == -62
     assert abs(ref[0]["t"][0, 0] / 2.0 ** -107 - 1) < 2.0 ** -40, ref[0]["t"]
     assert abs(ref[0]["d"][0, 0] / 2.0 ** -63 - 1) < 2.0 ** -40, ref[0]["d"]
     misses, _ = await case_misses(dut, harness, job, hv, lone=0)
@@ -1645,7 +1645,7 @@ async def test_lone_user_d_weight_split(dut):
 async def test_lone_user_weight_2_127(dut):
     """K = 2, N = (1, 4), d = (1, 1). User 1 runs alone with alpha = 2^127 and sigma^2 = 2^-126,
     user 0's layer on its row 0 at 2^-63 and on its row 3 at 8, and its own layer at 1 on row 3.
-    The third term sets s_1 = -13 and a_1 = 63. T_1 is near (-2^123.5, 0, 0, 2^58.5), inside the
+    The third term sets s_1 = -13 and a_1 = 64. T_1 is near (-2^123.5, 0, 0, 2^58.5), inside the
     wide range, where sqrt(alpha_1) times the lone form's cross term would reach 2^128. The rates,
     T and D of both users are held to float64, NUMERIC must be clear and no part read may be
     saturated."""
@@ -1658,7 +1658,7 @@ async def test_lone_user_weight_2_127(dut):
     hv = round_hv(hv)
     ref, _ = user_reference(job, hv)
     t_one = ref[1]["t"][0]
-    assert row_scale(job, hv, 1) == (-13, "third") and weight_split(job.alpha[1]) == 63
+    assert row_scale(job, hv, 1) == (-13, "third") and weight_split(job.alpha[1]) == 64
     assert abs(math.log2(-t_one[0].real) - 123.5) < 0.05 and t_one[0].imag == 0, t_one
     assert ref[1]["w"][0, 0].real < 2 and np.max(np.abs(ref[1]["t"])) < WIDE_MAX
     misses, _ = await case_misses(dut, harness, job, hv, lone=1)
