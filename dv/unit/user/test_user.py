@@ -1180,13 +1180,14 @@ async def test_d_shift(dut):
 
 def edge_shifts(parts):
     """The values of c that take each nonzero part to the lowest and highest exponent of the
-    wide range and one step past each, within the port's signed range."""
-    shifts = set()
+    wide range and one step past each, within the port's signed range, and the two ends of that
+    range and their neighbours."""
+    low, high = -(1 << (D_SHIFT_W - 1)), (1 << (D_SHIFT_W - 1)) - 1
+    shifts = {low, low + 1, high - 1, high}
     for part in parts:
         if part:
             top = exponent(part)
             shifts |= {-126 - top, -127 - top, 127 - top, 128 - top}
-    low, high = -(1 << (D_SHIFT_W - 1)), (1 << (D_SHIFT_W - 1)) - 1
     return sorted(c for c in shifts if low <= c <= high)
 
 
@@ -1210,13 +1211,13 @@ def d_edge_job(rng):
 async def test_d_shift_weight_edges(dut):
     """D through the read port at values of pwr_d_shift c that take each part of D 2^c to either
     edge of the wide range and one step past it, for the users of d_edge_job: weights near 2^101
-    and 2^127 with W near 2^40 and near 1, and weights near 2^-126 with W near 2^110 and near
-    4. The port applies
-    2^(a_k + c) to the held D_k 2^-a_k, a factor that lies outside the wide range for some of
-    these c while the part it gives is inside. At c = -a_k, where the port gives the held value, D
-    is held to float64. At every other c each part must be that read times 2^(c + a_k) by the
-    format's rules: +0 below the range and saturation of its sign above. Every user must reach
-    all three outcomes, and users 0 and 1 an in-range part with a_k + c below -126."""
+    and 2^127 with W near 2^40 and near 1, and weights near 2^-126 with W near 2^110 and near 4.
+    The port applies 2^(a_k + c) to the held D_k 2^-a_k, a factor that lies outside the wide
+    range for some of these c while the part it gives is inside. The ends of the port's 10-bit
+    range are read too, where a_k + c lies past them. At c = -a_k, where the port gives the held
+    value, D is held to float64. At every other c each part must be that read times 2^(c + a_k)
+    by the format's rules: +0 below the range and saturation of its sign above. Every user must
+    reach all three outcomes, and users 0 and 1 an in-range part with a_k + c below -126."""
     harness = await setup(dut, 36)
     rng = np.random.default_rng(56)
     job, hv = d_edge_job(rng)
