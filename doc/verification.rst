@@ -1081,23 +1081,31 @@ Algorithm
        below the range and saturated above it, against float64 and the format's rules
      - ``test_user.test_d_shift``
      - not measured
+   * - D read at every c that takes a part of D 2^c to the lowest or highest exponent of the wide
+       range or one step past it, and at both ends of the 10-bit port, for weights near 2^101 and
+       1.5 2^127 (W near 2^40 and 1) and near 2^-126 (W near 2^110 and 4). The factor
+       2^(a_k + c) lies outside the wide range for some of these c while the part is inside.
+       Each part is the read at c = -a_k times 2^(c + a_k) by the format's rules, and that read
+       is held to float64.
+     - ``test_user.test_d_shift_weight_edges``
+     - not measured
    * - a first or a later pivot of the scaled R'_k that saturates, ``NUMERIC``: sigma^2 = 2^-60
-       and a part at 2^84, so that R'_k itself lies near 2^169, above 2^226 sigma^2, and the last
-       term caps s_k at 20. The other user is held to float64.
+       and a part at 2^100, so that R'_k itself lies near 2^201, above the wide range, and the last
+       term caps s_k at 33. The other user is held to float64.
      - ``test_user.test_numeric_saturated_pivot``
      - not measured
    * - a part at 2^75 on the first or the second row of R'_k against a noise power of 2^10 or
-       2^-10, where the noise term alone would saturate that pivot of the scaled R'_k. The last
+       2^-10, where the noise term alone would saturate that pivot of the scaled R'_k. The third
        term sets s_k, ``NUMERIC`` is clear and both users are held to float64.
      - ``test_user.test_pivot_in_range_by_row_scale``
      - not measured
-   * - a weak row beside the last term: the same job with a noise power of 1 or 1/2 and the part
+   * - a weak row beside the third term: the same job with a noise power of 1 or 1/2 and the part
        on the second row, so the first row receives a quarter of the noise power (a square of
        2^-102 or 2^-100 when scaled) beside a square 2^151 above it. ``NUMERIC`` is clear and both
        users are held to float64.
      - ``test_user.test_weak_row_beside_last_term``
      - not measured
-   * - a product of scaled parts that flushes while the last term sets s_k: the same job with the
+   * - a product of scaled parts that flushes while the third term sets s_k: the same job with the
        part at 2^75 on either row and the other row's interfering part at 0.75 2^(s_k - 63), whose
        square is 0.5625 2^-126 when scaled, below 2^-26 of the scaled noise power (2^-100 or
        2^-99). ``NUMERIC`` is clear and both users are held to float64.
@@ -1112,7 +1120,7 @@ Algorithm
    * - the lone single-stream user's NUM = p_3 W_k above the largest wide value at s_k, with W_k
        near 2^100 and R'_k inside the range (the same shape, sigma^2 = 2^-60, the own layer at an
        SNR of 2^98 and the other layer at an INR of 2^160, so W_k p_3 lies above 2^224 sigma^2 and
-       the last term sets s_k to 20).
+       the third term sets s_k to 20).
        ``NUMERIC`` is set and T_k is zero, with the rates, D and the other user's T held to
        float64.
      - ``test_user.test_lone_user_num_saturates``
@@ -1123,7 +1131,7 @@ Algorithm
        the other layers at 2^2 to 2^10 times the noise and sigma^2 from 2^-110 to 2^40. Among
        the cases is one user of one row with alpha = 1024, sigma^2 = 1 and HV = 2^60, so
        W = 1 + 2^120 and T = 32. The conditions of the range are asserted on each case, both the
-       row and the last term set s_k, ``NUMERIC`` is clear and the rates, T and D of every user
+       row and the third term set s_k, ``NUMERIC`` is clear and the rates, T and D of every user
        are held to float64.
      - ``test_user.test_lone_user_large_weight``
      - not measured
@@ -1139,26 +1147,50 @@ Algorithm
        ``NUMERIC`` is clear and the rates, T and D are held to float64.
      - ``test_user.test_interference_2_129_above_noise``
      - not measured
+   * - single-row users whose noise power lies 2^235 below the interference that each receives,
+       with R'_k below 2^126 and sigma_k^2 above 2^-125: the matched-filter start of H rows
+       2^60 (1, 0, 0, 0) and 2^60 (1, 1, 0, 0) at P = 1 with sigma^2 = 0x052aaaab, and six drawn
+       jobs of two and three users with 10 to 20 dB between their gains. The fourth term sets
+       every s_k. ``NUMERIC`` is clear, no part read is saturated, and the rates, T and D are held
+       to float64.
+     - ``test_user.test_interference_2_235_above_noise``
+     - not measured
+   * - alpha = 2^-126 with sigma^2 = 2^-40 and HV = 2^-84, so that T = 2^-107 and D = 2^-63 are
+       read at the ports within the tolerance of float64, with ``NUMERIC`` clear
+     - ``test_user.test_tiny_weight_t_in_range``
+     - not measured
+   * - the lone single-stream user with sqrt(alpha_k) W_k above the wide range: alpha = 2^66 with
+       HV = 3 2^46, and alpha = 256 with W = 1 + 2^124.5. D is held to float64 at c = 0 and at the
+       c of the job's budget (-48 and -62), T and the rates too, with ``NUMERIC`` clear and no
+       part read saturated.
+     - ``test_user.test_lone_user_d_weight_split``
+     - not measured
+   * - a lone user of four rows with alpha = 2^127 and sigma^2 = 2^-126, the other user's layer on
+       its rows 0 and 3 at 2^-63 and 8 and its own layer at 1 on row 3, so that s_k = -13 and T_k
+       lies near (-2^123.5, 0, 0, 2^58.5). ``NUMERIC`` is clear, no part read is saturated, and
+       both users are held to float64.
+     - ``test_user.test_lone_user_weight_2_127``
+     - not measured
    * - a user of two rows whose first row receives 2^129 times its noise power and whose second
        receives exactly zero, so the second pivot of R'_k is sigma_k^2, with the interfering part
        at 2^4, 2^40 and 2^90. ``NUMERIC`` is clear and both users are held to float64.
      - ``test_user.test_zero_interference_row_beside_2_129``
      - not measured
-   * - the last term setting s_k: sigma^2 = 2^-60 for four users of two rows at 2^20 and 2^-20
-       in each combination. Three users take s_k = 20 from the last term, with a scaled noise
+   * - the third term setting s_k: sigma^2 = 2^-60 for four users of two rows at 2^20 and 2^-20
+       in each combination. Three users take s_k = 20 from the third term, with a scaled noise
        power of 2^-100, and one takes s_k from its rows.
        ``NUMERIC`` is clear and every user is held to float64.
      - ``test_user.test_last_term_sets_shift``
      - not measured
    * - the lanes at or above L holding saturated, very large, very small and flushed parts. The
        results equal those of the same job with zeros there, bit for bit, and are held to float64.
-       Two users have parts that would flush at the last term's shift.
+       Two users have parts that would flush at the shift that a saturated part gives.
      - ``test_user.test_spare_lanes_ignored``
      - not measured
    * - rows of zeros with random signs and fractions beside one small nonzero part in an own
        layer, from which h_k is taken: the row term sets s_k (sigma^2 = 2^-100, part near 2^-40),
-       or the noise term does and the part would flush at the last term's shift (sigma^2 = 1,
-       part near 2^-100). Every user is held to float64.
+       or the noise term does and the part would flush at the shift of a saturated part
+       (sigma^2 = 1, part near 2^-100). Every user is held to float64.
      - ``test_user.test_flushed_parts_beside_small_part``
      - not measured
    * - noise powers near 1e38 for every user of a mixed job, with rows near 2^56 (noise term) and
