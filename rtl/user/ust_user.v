@@ -55,6 +55,7 @@ module ust_user (
   localparam T_ADDR_W = LAYER_W + 2;
   localparam D_W = 2 * CW;
   localparam D_SHIFT_W = 10;
+  localparam WEIGHT_SHIFT_W = 8;
   localparam FW = UST_WIDE_FRAC_W;
   localparam [UST_EXP_W-1:0] EXP_SAT = UST_EXP_SAT;
 
@@ -194,21 +195,42 @@ module ust_user (
   endfunction
 
   // -s_k from the biased exponents E of sigma_k^2 and H of the largest part of the user's rows.
-  // With c = ceil(E / 2) the three terms of s_k are c - 64, H - 123 and c - 14, and an all-zero
-  // user has H = 0, below the first term.
+  // With c = ceil(E / 2) the five terms of s_k are c - 64, H - 123, c - 14, H - 187 and c - 1,
+  // which set it in turn as H rises past c + 59, c + 109, c + 173 and c + 186. An all-zero user
+  // has H = 0, below the first bound. The bounds rise, so two adjacent compares select a term.
   function [7:0] noise_shift;
     input [UST_EXP_W-1:0] noise_exp;
     input [UST_EXP_W-1:0] peak_exp;
     reg [UST_EXP_W-1:0] half;
-    reg from_noise;
-    reg from_range;
+    reg [UST_EXP_W:0] peak;
+    reg [UST_EXP_W:0] base;
+    reg below_first;
+    reg below_second;
+    reg below_third;
+    reg below_fourth;
     begin
       half = {1'b0, noise_exp[UST_EXP_W-1:1]} + {{(UST_EXP_W - 1) {1'b0}}, noise_exp[0]};
-      from_noise = ({1'b0, peak_exp} <= {1'b0, half} + 9'd59);
-      from_range = ({1'b0, peak_exp} >= {1'b0, half} + 9'd109);
-      if (from_noise) noise_shift = 8'd64 - half;
-      else if (from_range) noise_shift = 8'd14 - half;
-      else noise_shift = 8'd123 - peak_exp;
+      peak = {1'b0, peak_exp};
+      base = {1'b0, half};
+      below_first = (peak <= base + 9'd59);
+      below_second = (peak < base + 9'd109);
+      below_third = (peak <= base + 9'd173);
+      below_fourth = (peak <= base + 9'd186);
+      noise_shift = ({8{below_first}} & (8'd64 - half)) |
+          ({8{~below_first & below_second}} & (8'd123 - peak_exp)) |
+          ({8{~below_second & below_third}} & (8'd14 - half)) |
+          ({8{~below_third & below_fourth}} & (8'd187 - peak_exp)) |
+          ({8{~below_fourth}} & (8'd1 - half));
+    end
+  endfunction
+
+  // a_k = (E - 125) / 2 or (E - 126) / 2, whichever is whole, from the biased exponent E of
+  // alpha_k, so that alpha_k 4^-a_k lies in [1/4, 1)
+  function [WEIGHT_SHIFT_W-1:0] weight_shift;
+    input [UST_EXP_W-1:0] alpha_exp;
+    begin
+      weight_shift = {1'b0, alpha_exp[UST_EXP_W-1:1]} +
+          {{(WEIGHT_SHIFT_W - 1) {1'b0}}, alpha_exp[0]} - 8'd63;
     end
   endfunction
 
@@ -1024,14 +1046,42 @@ module ust_user (
   wire [D_W-1:0] d_rd_data;
   reg t_rd_s1;
   reg d_rd_s1;
-  reg [7:0] t_shift_s1;
+  reg [D_SHIFT_W-1:0] t_shift_s1;
   reg [D_SHIFT_W-1:0] d_shift_s1;
 
-  // The factor of each read is looked up in the request cycle, so the read data cycle holds
-  // only the exponent add. T leaves scaled by 2^-s_k of the layer's user, D by 2^c of the
-  // search.
+  // a_k of every user, from the job context, which holds through the job
+  wire [WEIGHT_SHIFT_W*UST_K_MAX-1:0] user_weight_shift;
+  genvar weight_user;
+
+  generate
+    for (weight_user = 0; weight_user < UST_K_MAX; weight_user = weight_user + 1) begin : g_weight
+      assign user_weight_shift[WEIGHT_SHIFT_W*weight_user+:WEIGHT_SHIFT_W] = weight_shift(
+          ctl_user_alpha[W*weight_user+FW+:UST_EXP_W]
+      );
+    end
+  endgenerate
+
+  // The factor of each read is formed in the request cycle, so the read data cycle holds only
+  // the exponent add. T leaves scaled by 2^(a_k - s_k) of the layer's user, D by 2^(c + a_k)
+  // with c from the search.
   wire [LAYER_W-1:0] t_layer = mac_t_layer[LAYER_W-1:0];
   wire [USER_SEL_W-1:0] t_user = ctl_layer_user[USER_W*t_layer+:USER_SEL_W];
+  wire [WEIGHT_SHIFT_W-1:0] t_weight = user_weight_shift[WEIGHT_SHIFT_W*t_user+:WEIGHT_SHIFT_W];
+  wire [7:0] t_user_shift = user_shift[t_user];
+  wire [D_SHIFT_W-1:0] t_shift = {{(D_SHIFT_W - 8) {t_user_shift[7]}}, t_user_shift} +
+      {{(D_SHIFT_W - WEIGHT_SHIFT_W) {t_weight[WEIGHT_SHIFT_W-1]}}, t_weight};
+  wire [LAYER_W-1:0] d_layer = chol_d_row[LAYER_W-1:0];
+  wire [USER_SEL_W-1:0] d_user = ctl_layer_user[USER_W*d_layer+:USER_SEL_W];
+  wire [WEIGHT_SHIFT_W-1:0] d_weight = user_weight_shift[WEIGHT_SHIFT_W*d_user+:WEIGHT_SHIFT_W];
+  wire [D_SHIFT_W-1:0] d_shift_sum = pwr_d_shift +
+      {{(D_SHIFT_W - WEIGHT_SHIFT_W) {d_weight[WEIGHT_SHIFT_W-1]}}, d_weight};
+
+  // A c near either end of its 10 bits can carry the sum past them. The sum is then held at
+  // that end, where every part flushes or saturates as it would at the true shift.
+  wire d_shift_over = (pwr_d_shift[D_SHIFT_W-1] == d_weight[WEIGHT_SHIFT_W-1]) &&
+      (d_shift_sum[D_SHIFT_W-1] != pwr_d_shift[D_SHIFT_W-1]);
+  wire [D_SHIFT_W-1:0] d_shift = d_shift_over ?
+      {pwr_d_shift[D_SHIFT_W-1], {(D_SHIFT_W - 1) {~pwr_d_shift[D_SHIFT_W-1]}}} : d_shift_sum;
 
   ust_ram_1r1w #(
       .DEPTH(T_DEPTH),
@@ -1070,11 +1120,9 @@ module ust_user (
   end
 
   always @(posedge clk) begin
-    if (mac_t_req) t_shift_s1 <= user_shift[t_user];
-    if (chol_d_req) d_shift_s1 <= pwr_d_shift;
-    if (t_rd_s1) begin
-      user_t_data <= pow2_scale_complex(t_rd_data, {{(D_SHIFT_W - 8) {t_shift_s1[7]}}, t_shift_s1});
-    end
+    if (mac_t_req) t_shift_s1 <= t_shift;
+    if (chol_d_req) d_shift_s1 <= d_shift;
+    if (t_rd_s1) user_t_data <= pow2_scale_complex(t_rd_data, t_shift_s1);
     if (d_rd_s1) begin
       user_d_data <= {
         pow2_scale_complex(d_rd_data[D_W-1:CW], d_shift_s1),

@@ -57,6 +57,7 @@ module ust_user_core (
   localparam [RF_ADDR_W-1:0] RG_R00 = 6'd0;
   localparam [RF_ADDR_W-1:0] RG_SIG = 6'd22;
   localparam [RF_ADDR_W-1:0] RG_ALPHA = 6'd23;
+  localparam [RF_ADDR_W-1:0] RG_SQA = 6'd24;
   localparam [RF_ADDR_W-1:0] RG_WSR = 6'd25;
   localparam [RF_ADDR_W-1:0] RG_WSRP = 6'd26;
   localparam [RF_ADDR_W-1:0] RG_THR = 6'd27;
@@ -681,6 +682,13 @@ module ust_user_core (
     for (bank = 0; bank < CTX; bank = bank + 1) begin : g_bank
       reg [CW-1:0] bank_rf[0:RF_REGS-1];
       wire [W-1:0] take_sigma = core_group_sigma2[W*bank+:W];
+      wire [W-1:0] take_alpha = core_group_alpha[W*bank+:W];
+
+      // alpha_k 4^-a_k for the weight's root, exponent 125 when odd and 126 when even, so that
+      // no product with its root exceeds the other factor. The read ports restore 2^a_k.
+      wire [W-1:0] take_alpha_reduced = {
+        2'b00, {(UST_EXP_W - 3) {1'b1}}, ~take_alpha[FW], take_alpha[FW], take_alpha[FW-1:0]
+      };
       integer reg_idx;
 
       always @(posedge clk) begin
@@ -696,7 +704,8 @@ module ust_user_core (
             bank_rf[IX_X00+reg_idx] <= core_group_x[CW*(X_REGS*bank+reg_idx)+:CW];
           end
           bank_rf[RG_SIG]   <= {{W{1'b0}}, take_sigma};
-          bank_rf[RG_ALPHA] <= {{W{1'b0}}, core_group_alpha[W*bank+:W]};
+          bank_rf[RG_ALPHA] <= {{W{1'b0}}, take_alpha};
+          bank_rf[RG_SQA]   <= {{W{1'b0}}, take_alpha_reduced};
         end
 
         if (cmul_wb && cmul_out_dst[PHYS_W-1:RF_ADDR_W] == bank) begin

@@ -65,7 +65,7 @@ GUARDC, ONE, ZERO = 61, 62, 63
 # the odd-layer sums of R', which the core loads into registers written before they are read
 ODD = [38, 39, 40, 41, 42, 43, 44, 45, 49, 52]
 # one-stream users reuse registers that only two-stream users need
-S012, Q3, NUM, HSN, SP3, G3SQ, HSW, SQW = IW22, C22, CC, FB, D10, D11, LG, C11
+S012, Q3, NUM, HSN, SP3, HSW, SQW = IW22, C22, CC, FB, D10, LG, C11
 SHARED = set(range(WSR, WSRB + 1))
 
 prog = []
@@ -134,10 +134,10 @@ def user_section(lone):
     for pair in range(10):
         cadd(pair, pair, ODD[pair])
 
-    # weight root
+    # root of the weight, which the core loads into SQA with its exponent taken to 125 or 126
     t = tmp()
-    rsq(t, ALPHA, note="sqrt alpha")
-    cmul(SQA, ALPHA, t)
+    rsq(t, SQA, note="sqrt alpha")
+    cmul(SQA, SQA, t)
 
     # cholesky of R', right-looking
     for c in range(4):
@@ -175,10 +175,11 @@ def user_section(lone):
     cadd(W21, W21, terms[3], d2=1)
 
     # C factor, schur pivot without cancellation; with one stream y = z_1 is read in place
+    # c = W21 / W22 as (W21 h22) h22, because 1 / W22 can flush where c is in range
     rsq(H22, W22, d2=1)
-    cmul(IW22, H22, H22, d2=1)
+    cmul(IW22, W21, H22, d2=1)
     cmul(C22, W22, H22, d2=1)
-    cmul(CC, W21, IW22, d2=1)
+    cmul(CC, IW22, H22, d2=1)
     for a in range(4):
         t = tmp()
         cmul(t, CC, X(a, 1), d2=1)
@@ -205,9 +206,10 @@ def user_section(lone):
     # the T entries take it times sqrt(alpha), as the group form takes sqrt(alpha / W) whole,
     # because sqrt(alpha) times a leading row of u can pass the range where T does not. A lone
     # user takes this form, a group the shorter one above.
-    # W itself is summed as (1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |x_3|^2 g_3^2, and D as
+    # W itself is summed as (1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |z_3|^2, and D as
     # sqrt(alpha) W rsqrt(W), because NUM g_3^2 and the scale above come to 1 for Z = 0 only
-    # within the rounding of rsqrt(p_3), and r and D must then be exact.
+    # within the rounding of rsqrt(p_3), and r and D must then be exact. |z_3|^2 is taken from
+    # z_3 itself rather than as |x_3|^2 g_3^2, because g_3^2 flushes where p_3 passes 2^126.
     # NUM can saturate while W and T are in range, when p_3 and W are both large. Its sum is then
     # flagged as NUMERIC, because T is lost.
     if lone:
@@ -222,9 +224,8 @@ def user_section(lone):
         cmul(SP3, R[(3, 3)], G[3], d1=1)
         cmul(SP3, SQA, SP3, d1=1)
         cmul(HS, HSN, SP3, d1=1)
-        cmul(G3SQ, G[3], G[3], d1=1)
         t = tmp()
-        cmul(t, Q3, G3SQ, d1=1)
+        cmul(t, X(3, 0), X(3, 0), conj=1, d1=1)
         cadd(SCH, S012, t, d1=1)
         rsq(HSW, SCH, d1=1)
         cmul(SQW, SQA, SCH, d1=1)
