@@ -649,13 +649,14 @@ well as from its noise (interface specification, Number formats), on the user un
 microprogram in the bit-exact arithmetic of the wide format. The bullet's properties hold, by
 derivation and on drawn users: the range of the scaled noise, the flush bound of a part, the
 bounds below the last term, s_k >= 0 under it, no saturated value of step 2 within the stated
-range, and the saturated pivot. A saturated part of HV gives s_k from the last term whatever
-exponent it is read at, because h_k + 4 then exceeds the last term for every e_k. The
-microprogram was also run, instruction by instruction, in a float64 emulation with the wide
+range, and the saturated pivot. Under that rule a saturated part of HV gave s_k from the last
+term whatever exponent it was read at, because h_k + 4 then exceeded the last term for every e_k.
+The microprogram was also run, instruction by instruction, in a float64 emulation with the wide
 format's flushing and saturation, on about 50,000 drawn and extreme users against an exact
 rational reference. Rows U1 to U4 are the cases of the review, U5 and U6 those of the
-emulation that the rows above do not already hold. The rule of the specification is the one that
-U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one that U2 led to.
+emulation that the rows above do not already hold. The rule that came out of this review is the
+one that U1 led to, with the last term floor((e_k + 100) / 2), and the program the one that U2
+led to. Both changed again later (section Weight split and row bound).
 
 .. list-table::
    :header-rows: 1
@@ -710,8 +711,9 @@ U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one
        before rsqrt(NUM) does, so the leading entries are sqrt(alpha_k / W_k) conj(u_q) as in the
        group form. The cross term and the last entry are unchanged (U5). The program has two
        instructions fewer, its own count stays at 160 cycles, and the tail is 246 cycles. Under
-       the adopted rule the product of this job stays near 2^115. It still saturates with a weight
-       above 2^28 where the row term sets s_k, which the tests use.
+       the adopted rule the product of this job stays near 2^115. A weight above 2^28 where the
+       row term set s_k still saturated it, until the weight split (section Weight split and row
+       bound) took the root of the weight below one.
      - ``test-user`` ``test_lone_user_heavy_weight`` and ``test_lone_user_large_weight``;
        ``test_range_user.test_lone_form_weight_2_80_row_term``,
        ``test_lone_form_weight_1024`` and ``test_lone_form_weight_2_20_beside_two_streams`` in
@@ -726,11 +728,12 @@ U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one
      - low
      - Form D_0 as sqrt(alpha_k) (W_k rsqrt(W_k)), as the group form does. That costs a multiply
        after rsqrt(W_k), and the program's own count gives 166 cycles for the lone form against
-       160, which the 250-cycle tail may not allow. Otherwise the limit (sqrt(alpha_k) W_k below
-       2^128) is stated in the specification and listed in the known issues. Not changed: the
-       specification's range requires sqrt(alpha_k) W_k below 2^127, and the known issues list
-       the case.
-     - none
+       160, which the 250-cycle tail may not allow. Not changed at first. Changed later by the
+       weight split (section Weight split and row bound): the cores take the root of
+       alpha_k 4^-a_k, which lies in [1/2, 1), so the product stays below W_k, and D_k is held
+       times 2^-a_k, at no cost in cycles.
+     - ``test_range_user.test_lone_form_d_large_weight`` in both builds; ``test-user``
+       ``test_lone_user_d_weight_split``
    * - U4
      - M = 4, K = 1, N = 1, d = 1, alpha = 2^-126, sigma^2 = 2^-40, warm start, P = 1, I = 1,
        R = 3. H row (2^56, 2^56, 0, 0) and the warm V (32767 2^-140, -32766 2^-140, 0, 0) give
@@ -739,11 +742,10 @@ U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one
        and V_2 of power 2^-25. It needs s_k < 0 and alpha_k below 2^-90, and
        s_k = floor(e_k / 2) fails the same way.
      - low
-     - Not changed. The held T_k 2^s_k lies below the wide range, which the bit-for-bit
-       statement excepts, and the case needs a weight below 2^-90. The bullet is to name the held
-       T_k among the values that can leave the range, and the known issues are to list the
-       case. Done so.
-     - none
+     - Not changed at first. Changed later by the weight split (section Weight split and row
+       bound): T_k is held as T_k 2^(s_k - a_k), here 2^-64.
+     - ``test_range_user.test_small_weight_t_in_range`` in both builds; ``test-user``
+       ``test_tiny_weight_t_in_range``
    * - U5
      - One user of N = 4 alone on a core, sigma^2 = 2^-126, alpha = 2^127, user 0's layer on
        row 0 at 2^-63 and on row 3 at 8, its own layer at 1 on row 3. The last term sets
@@ -751,10 +753,10 @@ U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one
        T_0 (near -2^123.5, in range) reads as saturation with NUMERIC clear. With
        s_k = floor(e_k / 2) the scaled R'_0 saturates instead, with NUMERIC.
      - low
-     - Not changed. The specification's range requires alpha_k below 2^28 where the last term
-       sets s_k, under which the cross term stays below 2^127 by the bounds of the reading (bb_q
-       below 2^113 there). Listed in the known issues.
-     - none
+     - Not changed at first. Changed later by the weight split (section Weight split and row
+       bound): the cross term is formed with the root of alpha_k 4^-a_k, below one.
+     - ``test_range_user.test_lone_form_cross_term_largest_weight`` in both builds;
+       ``test-user`` ``test_lone_user_weight_2_127``
    * - U6
      - sigma^2 = 2^-126 and rows of HV near 2^54, so that the diagonal of R'_k lies near 2^109,
        inside the wide range, and 2^235 above the noise. The last term sets s_k = -13 and the
@@ -762,11 +764,92 @@ U1 led to, with the last term floor((e_k + 100) / 2), and the program is the one
        s_k = 0 (no scaling) the unscaled R'_k would be factored, with products near the noise
        flushed.
      - low
-     - Not changed. The scaled noise must stay at or above 2^-100 (U1), so the window left for
-       R'_k ends 2^226 above the noise. The outcome is flagged, the specification states the
-       bound, and the known issues list the case.
-     - ``test_range_user.test_scaled_pivot_saturates_numeric`` in both builds; ``test-user``
-       ``test_numeric_saturated_pivot``
+     - Not changed at first. Changed later (section Weight split and row bound): the term
+       h_k - 60 keeps every scaled part below 2^61 and the term floor((e_k + 126) / 2) keeps the
+       scaled noise in range, so here s_k = -6 and the scaled R'_k lies near 2^121. A scaled
+       pivot now saturates only where R'_k itself reaches the top of the wide range.
+     - ``test_range_user.test_smallest_noise_in_scaled_range``,
+       ``test_fixed_two_user_job_noise_2_235_below`` and
+       ``test_noise_2_235_below_interference`` in both builds; ``test-user``
+       ``test_interference_2_235_above_noise``; ``test_range_user.test_scaled_pivot_saturates_numeric``
+       and ``test-user`` ``test_numeric_saturated_pivot`` with R'_k above the wide range
+
+Weight split and row bound
+--------------------------
+
+Under the rule above, three kinds of legal job still lost a user while every quantity of the
+specification's algorithm lay in the wide range: noise 2^235 below the interference (U6), a weight
+of 2^-126 with T_k near 2^-107 (U4), and the lone form's D_k and cross term at large weights (U3,
+U5). The change that followed adds the terms h_k - 60 and floor((e_k + 126) / 2) to the rule for
+s_k, and splits the weight into alpha_k 4^-a_k in the cores and 2^a_k on the read ports
+(interface specification, Number formats). It was reviewed from the requirements, the
+specification and the user unit's microprogram. The program was run instruction by instruction in
+float64 with the wide format's rounding, flushing and saturation after every operation, which
+matched the bit-exact arithmetic model on 40,000 operands of each operation, against exact
+rational references of R'_k, Z_k, W_k, T_k and D_k. About 33,200 users drawn over the whole
+exponent range were run, short of the 50,000 planned, because the time set for the review ran
+out. Every statement of the bullets held on every drawn user inside the stated range. The cases
+of rows U1 to U6, Q1, Q8 and P1 to P3 come out as the specification states, except that U6 and
+Q1 with several rows lose a pivot to rounding in float64 too, which sets NUMERIC by replacement.
+Two statements of the draft were narrowed: the bound of the fourth term holds for finite parts
+only, because a saturated part (h_k = 128) takes s_k from the fourth term wherever e_k is 10 or
+more, and the bound on the held T_k and D_k holds within the stated range only. Rows S1 to S4 are
+the faults that the review showed in the draft, which took the reduced weight in [1, 4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A single-stream user of four rows alone on a core, sigma^2 = 2^-126, alpha = 1, rows 0
+       to 2 of HV zero and row 3 holding its own layer at 2^61 and an interfering layer at
+       2^63.3. The last term sets s = 0 and the last pivot of the scaled R'_k is 2^126.6. The
+       lone form summed |z_3|^2 as |x_3|^2 g_3^2, and g_3^2 = 1/p_3 flushes, so W = 1 against
+       1.0412, the rate is 0 against 0.0583 and D = 1 against 1.0204, with NUMERIC clear,
+       inside the stated range.
+     - medium
+     - Sum |z_3|^2 from z_3 itself, which is ready as early. The lone form keeps its 160 cycles.
+       Adopted.
+     - ``test-user`` ``S1_TEST``
+   * - S2
+     - A two-stream user of two rows in a group, sigma^2 = 1, alpha = 1, HV rows (2^62, 2^62)
+       and (0, 2^63) on its own layers, so W22 = 5 2^124. c = W21 / W22 was formed through
+       1 / W22, which flushes, so c = 0, the rate is 250.32 against 250.00, D00 is 4.61e18
+       against 4.12e18 and T row 0 points along (1, 0) instead of (0.894, -0.447), with NUMERIC
+       clear. W_k lies beyond the stated range (below 2^125), but the specification has values
+       beyond it saturate, not flush.
+     - low
+     - Form c as (W21 h22) h22 with h22 = rsqrt(W22). A group of two two-stream users takes 390
+       cycles instead of 392, and a lone two-stream user, which runs the group order, 278
+       instead of 276. Adopted.
+     - ``test-user`` ``S2_TEST``
+   * - S3
+     - A single-stream user alone on a core with alpha = 3 2^-126, sigma^2 = 1 and HV = 2^63.8,
+       so W = 2^127.6. With the reduced weight in [1, 4) its root lies in [1, 2), and the lone
+       form's product of that root and W_k saturates, so D_k reads as saturation (float64
+       3.0157) with NUMERIC clear. The program before the split was right here, because its root
+       was 2^-62.
+     - low
+     - Reduce the weight to [1/4, 1) instead (a_k = floor(f_k / 2) + 1), so that no product with
+       its root exceeds the other factor. Adopted.
+     - ``test-user`` ``S3_TEST``
+   * - S4
+     - A value held below 2^-126 flushes where the quantity it stands for is in range. A user of
+       one row with sigma^2 = 1, alpha = 2^127, its own part at 2^-60 and an interfering part at
+       2^60: s = 50 and a = 64, so T_k = 2^-116.5 is held at 2^-130.5 and flushes. A user of two
+       rows with alpha = 2^100 whose own part of 2^-80 flushes when scaled by 2^-50 loses
+       Z_1 = 2^-80 and T = (0, 2^-30) the same way. Every such drawn user had an SINR near
+       2^-200 or below. The program before the change lost both too.
+     - low
+     - Not changed. No power of two serves every weight, noise and SINR at once. The
+       specification states that a value held below 2^-126 flushes, and the known issues list
+       the case.
+     - none
 
 Accuracy reference
 ------------------

@@ -362,7 +362,7 @@ of five differences.
        selected
    * - ``acc_shift_a``, ``acc_shift_b``
      - 8, signed
-     - -s_k of the pair's users, -126 to 63, written in the cycle that ends the load
+     - -s_k of the pair's users, -113 to 63, written in the cycle that ends the load
    * - ``user_shift``
      - 8, signed, one entry a user
      - -s_k, written with ``acc_shift_a`` and ``acc_shift_b`` and read for T
