@@ -656,8 +656,8 @@ where a value, scaled or not, leaves the wide range.
   it does, s_k is zero or above, so the scaled R'_k is no larger than R'_k. No value of step 2
   saturates while W_k is below 2^125, every diagonal entry of R'_k is below 2^127, no pivot is
   replaced and, for a single-stream user among the last two users of the job, which the user unit
-  finishes one at a time, the product p W_k of the last pivot p of the scaled R'_k
-  (sigma_k^2 2^-2s_k where the user has fewer than four rows) and W_k is below 2^127. That
+  may finish alone in a form of its own, the product p W_k of the last pivot p of the scaled
+  R'_k (sigma_k^2 2^-2s_k where the user has fewer than four rows) and W_k is below 2^127. That
   product stays below 2^127 while W_k is below 2^124 and the first two terms set s_k, and while
   W_k times the largest diagonal entry of R'_k is below 2^224 sigma_k^2 and the third term sets
   it. Beyond that range values saturate by the rules above. A pivot of the scaled R'_k that

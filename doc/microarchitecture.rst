@@ -287,9 +287,11 @@ User unit
 starts. A front end of eight multiply-add lanes forms R' for two users at a time from the HV rows,
 in separate sums over the even and the odd layers that the cores add, and two microprogrammed
 cores, each with one complex multiplier, one complex adder, one rsqrt and one log2, finish groups
-of four users in turn. The last two users of an iteration go one to each core. A core that takes a
-single user with one stream runs a second copy of the program, ordered for that user's latency
-rather than for throughput. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows,
+of four users in turn. The front end fills a group pair by pair and hands it to a free core. The
+last group of an iteration is split over both cores when it holds exactly two users and both cores
+are free, and the last pair holds one user when K is odd, so only the last two users can run alone.
+A core that takes a single user with one stream runs a second copy of the program, ordered for
+that user's latency rather than for throughput. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows,
 reading them through ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*``
 and ``chol_d_*`` reads, and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``,
 ``user_converged`` and ``user_numeric``. The guard and convergence flags are zero in iteration 1,
