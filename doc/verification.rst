@@ -1171,6 +1171,30 @@ Algorithm
        both users are held to float64.
      - ``test_user.test_lone_user_weight_2_127``
      - not measured
+   * - the lone single-stream user of four rows whose last pivot of the scaled R'_k lies near
+       2^126.6, so its reciprocal flushes: sigma^2 = 2^-126, alpha = 1, rows 0 to 2 zero, and row 3
+       holding the own layer at 2^61 and the other user's layer at 2^63.3. The last term sets
+       s_k = 0, and W = 1.0412, r = 0.0583 and D = 1.0204, nearly all of W - 1 coming from the
+       last entry of Z_k. Two drawn cases place the own layer at 2^60 to 2^62 and the other at
+       2^62.5 to 2^63 and at 2^63 to 2^63.4. The conditions of the range are asserted on the
+       model's run of each case, ``NUMERIC`` is clear, no part read is saturated, and both users
+       are held to float64.
+     - ``test_user.test_lone_user_last_pivot_above_2_126``
+     - not measured
+   * - the group form for a user of two rows and two streams in a group of two, ahead of the last
+       two users, with sigma^2 = 1, alpha = 1 and its own layers at (2^62, 2^62) and (0, 2^63), so
+       W22 = 1 + 5 2^124, r = 250.00, D00 = sqrt(0.8) 2^62 and T row 0 near (0.894, -0.447). W_k
+       lies above the range of the interface specification, so the case checks the order of the
+       group form's operations only. ``NUMERIC`` is clear, no part read is saturated, and every
+       user is held to float64.
+     - ``test_user.test_group_two_streams_w22_above_2_125``
+     - not measured
+   * - the lone single-stream user of one row with alpha = 3 2^-126, sigma^2 = 1 and HV = 2^63.8,
+       so W = 1 + 2^127.6 and D = 3.0157. W_k lies above the range of the interface specification,
+       so the case checks the order in which the weight and W_k enter D_k only. ``NUMERIC`` is
+       clear, no part read is saturated, and T, D and the rate are held to float64.
+     - ``test_user.test_lone_user_tiny_weight_w_2_127``
+     - not measured
    * - a user of two rows whose first row receives 2^129 times its noise power and whose second
        receives exactly zero, so the second pivot of R'_k is sigma_k^2, with the interfering part
        at 2^4, 2^40 and 2^90. ``NUMERIC`` is clear and both users are held to float64.

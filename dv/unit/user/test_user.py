@@ -1509,17 +1509,23 @@ def saturated_parts(t_got, d_got):
     return found
 
 
-async def case_misses(dut, harness, job, hv, lone=None):
+async def case_misses(dut, harness, job, hv, lone=None, group=None, rows_step=None):
     """One iteration with every miss against float64 listed: the rates, the WSR, NUMERIC (which
     must be clear), T and D at pwr_d_shift = 0 and any saturated part that the ports give. lone
-    names a user that must run alone on a core. Returns the misses and the float64 factors."""
+    names a user that must run alone on a core, and group users that must make up one group.
+    Returns the misses and the float64 factors."""
     ref, wsr = user_reference(job, hv)
     job.drive(dut)
-    got = await run_iteration(dut, harness, job, hv, 1)
+    got = await run_iteration(dut, harness, job, hv, 1, rows_step)
     t_got, d_got = await read_factors(dut, job)
     misses = []
     if lone is not None and not solo(job, got["where"], lone):
         misses.append(f"user {lone} ran at {got['where'][lone]}, not alone")
+    if group is not None:
+        places = {got["where"][k][0::2] for k in group}
+        if len(places) != 1 or bin(places.pop()[1]).count("1") != len(group):
+            misses.append(f"users {group} ran at {[got['where'][k] for k in group]}, "
+                          f"not as one group")
     if got["numeric"]:
         misses.append("NUMERIC set")
     for k in range(job.k):
@@ -1664,6 +1670,124 @@ async def test_lone_user_weight_2_127(dut):
     assert ref[1]["w"][0, 0].real < 2 and np.max(np.abs(ref[1]["t"])) < WIDE_MAX
     misses, _ = await case_misses(dut, harness, job, hv, lone=1)
     report_misses(dut, misses, "with alpha = 2^127")
+
+
+def model_agrees(job, hv, ref, k):
+    """The reference model's W_k, r_k, T_k and D_k of user k against the float64 values of
+    user_reference, to 2^-30. Returns the model's factors."""
+    users = list(zip(job.nrx, job.nstr))
+    model = ust_model.user_factors(hv, np.eye(job.l), users, job.alpha, job.sigma2)
+    layers = slice(job.layer0[k], job.layer0[k] + job.nstr[k])
+    pairs = (("W", model.w[k], ref[k]["w"]), ("T", model.t[k], ref[k]["t"]),
+             ("D", model.d[layers, layers], ref[k]["d"]),
+             ("r", np.array([model.rates[k]]), np.array([ref[k]["rate"]])))
+    for name, got, want in pairs:
+        err = np.linalg.norm(got - want) / np.linalg.norm(want)
+        assert err < 2.0 ** -30, f"user {k} {name}: model {got}, float64 {want}"
+    return model
+
+
+def lone_last_pivot_job(own, interferer):
+    """K = 2, N = (1, 4), d = (1, 1), alpha = 1, sigma^2 of 1 for user 0 and 2^-126 for user 1.
+    User 1's rows 0 to 2 are zero, and its row 3 holds its own layer at own and user 0's layer at
+    interferer."""
+    job = Job([1, 4], [1, 1], [1.0, 1.0], [1.0, 2.0 ** -126])
+    hv = np.zeros((5, 2), dtype=complex)
+    hv[0] = [0.75 - 0.5j, 0.25 + 0.5j]
+    hv[4] = [interferer, own]
+    return job, round_hv(hv)
+
+
+@cocotb.test()
+async def test_lone_user_last_pivot_above_2_126(dut):
+    """The lone single-stream user of four rows with the last pivot p_3 of the scaled R'_k above
+    2^126, where 1/p_3 lies below the wide range. User 1 of lone_last_pivot_job has its own layer
+    at 2^61 and user 0's layer at 2^63.3 on row 3. The last term sets s_1 = 0, and float64 gives
+    W_1 = 1.0412, r_1 = 0.0583 and D_1 = 1.0204, nearly all of W_1 - 1 from |z_3|^2. Two draws
+    with random phases follow, the own layer at 2^60 to 2^62 and the other at 2^62.5 to 2^63
+    (p_3 below 2^126) and at 2^63 to 2^63.4 (p_3 above it). The range of the interface
+    specification is asserted on the model's run of each case. The rates, T and D are held to
+    float64, NUMERIC must be clear and no part read may be saturated."""
+    harness = await setup(dut, 37)
+    rng = np.random.default_rng(57)
+    cases = [lone_last_pivot_job(2.0 ** 61, 2.0 ** 63.3)]
+    for low, high in ((62.5, 63.0), (63.0, 63.4)):
+        phases = np.exp(2j * math.pi * rng.random(2))
+        cases.append(lone_last_pivot_job(2.0 ** rng.uniform(60.0, 62.0) * phases[0],
+                                         2.0 ** rng.uniform(low, high) * phases[1]))
+    misses = []
+    for index, (job, hv) in enumerate(cases):
+        ref, _ = user_reference(job, hv)
+        model = model_agrees(job, hv, ref, 1)
+        weight = model.w[1][0, 0].real
+        shift, term = row_scale(job, hv, 1)
+        last = abs(model.low[1][3, 3]) ** 2 * 2.0 ** (-2 * shift)
+        assert (shift, term) == (0, "last"), (shift, term)
+        assert not model.numeric, "a pivot replaced or saturated in the model"
+        assert weight < 2.0 ** 125, f"W_1 {weight:.6g}"
+        assert np.max(np.diag(interference(job, hv, 1)).real) < 2.0 ** 127
+        assert last * weight < 2.0 ** 127, f"p_3 W_1 2^{math.log2(last * weight):.3f}"
+        assert (last > 2.0 ** 126) == (index != 1), f"p_3 2^{math.log2(last):.3f}"
+        if index == 0:
+            assert abs(weight - 1.0412) < 1e-4 and abs(model.rates[1] - 0.0583) < 1e-4, model
+            assert abs(model.d[1, 1] - 1.0204) < 1e-4, model.d
+        found, _ = await case_misses(dut, harness, job, hv, lone=1)
+        misses += [f"case {index}: {miss}" for miss in found]
+        dut._log.info(f"case {index}: p_3 2^{math.log2(last):.3f}, W_1 {weight:.6g}, "
+                      f"r_1 {model.rates[1]:.5g}, {len(found)} misses")
+    report_misses(dut, misses, "with the last pivot above 2^126")
+
+
+@cocotb.test()
+async def test_group_two_streams_w22_above_2_125(dut):
+    """A user of two rows and two streams in a group of two with a user of three rows, ahead of
+    the job's last two users. It has sigma^2 = 1, alpha = 1, HV rows (2^62, 2^62) and (0, 2^63) on
+    its own layers and zero on the others, so W22 = 1 + 5 2^124. float64 gives r_0 = 250.00,
+    D00 = sqrt(0.8) 2^62 (4.12e18) and T row 0 near (0.894, -0.447). W_k lies above the 2^125 of
+    the interface specification's range, where values may saturate, so this case checks only the
+    order in which the group form takes c and the first pivot of C_k. The specification promises
+    no silent flush inside that range only. The rates, T and D of every user are held to float64,
+    NUMERIC must be clear and no part read may be saturated."""
+    harness = await setup(dut, 38)
+    rng = np.random.default_rng(58)
+    job = make_job(rng, [2, 3, 2, 1], [2, 1, 1, 1])
+    job.alpha[0] = 1.0
+    job.sigma2[0] = 1.0
+    hv, _ = random_hv(rng, job)
+    hv[0:2] = 0
+    hv[0, 0:2] = [2.0 ** 62, 2.0 ** 62]
+    hv[1, 1] = 2.0 ** 63
+    ref, _ = user_reference(job, hv)
+    model = model_agrees(job, hv, ref, 0)
+    assert model.w[0][1, 1] == 1 + 5 * 2.0 ** 124 and model.w[0][1, 1] > 2.0 ** 125, model.w[0]
+    assert abs(model.rates[0] - 250.0) < 1e-2, model.rates
+    assert abs(model.d[0, 0] / (math.sqrt(0.8) * 2.0 ** 62) - 1) < 1e-9, model.d
+    assert np.allclose(model.t[0][0], [2 / math.sqrt(5), -1 / math.sqrt(5)]), model.t[0]
+    assert row_scale(job, hv, 0) == (50, "third")
+    # rows of users 0 and 1 first and the rest 400 cycles later, so that users 0 and 1 start
+    # as a group of two and users 2 and 3 go one to each core
+    misses, _ = await case_misses(dut, harness, job, hv, group=(0, 1), rows_step=(5, 400))
+    report_misses(dut, misses, "with W22 above 2^125")
+
+
+@cocotb.test()
+async def test_lone_user_tiny_weight_w_2_127(dut):
+    """The lone single-stream user of one row with alpha = 3 2^-126, sigma^2 = 1 and HV = 2^63.8,
+    so W_0 = 1 + 2^127.6 and float64 gives D_0 = 3.0157. s_0 = 50 from the third term and
+    a_0 = -62. W_k lies above the 2^125 of the interface specification's range, where values may
+    saturate, so this case checks only the order in which the weight and W_k enter D_k. The
+    specification promises no silent flush inside that range only. The rate, T and D are held to
+    float64, NUMERIC must be clear and no part read may be saturated."""
+    harness = await setup(dut, 39)
+    job, hv = lone_weight_job(3 * 2.0 ** -126, 1.0, 2.0 ** 63.8)
+    ref, _ = user_reference(job, hv)
+    model = model_agrees(job, hv, ref, 0)
+    weight = model.w[0][0, 0].real
+    assert job.alpha[0] == 3 * 2.0 ** -126 and weight_split(job.alpha[0]) == -62
+    assert abs(math.log2(weight) - 127.6) < 1e-3 and abs(model.d[0, 0] - 3.0157) < 1e-4, model
+    assert row_scale(job, hv, 0) == (50, "third")
+    misses, _ = await case_misses(dut, harness, job, hv, lone=0)
+    report_misses(dut, misses, "with alpha = 3 2^-126 and W near 2^127.6")
 
 
 # wide parts for the lanes at or above L: saturation of each sign, saturation with a nonzero
