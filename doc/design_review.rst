@@ -815,7 +815,7 @@ the faults that the review showed in the draft, which took the reduced weight in
      - medium
      - Sum |z_3|^2 from z_3 itself, which is ready as early. The lone form keeps its 160 cycles.
        Adopted.
-     - ``test-user`` ``S1_TEST``
+     - ``test-user`` ``test_lone_user_last_pivot_above_2_126``
    * - S2
      - A two-stream user of two rows in a group, sigma^2 = 1, alpha = 1, HV rows (2^62, 2^62)
        and (0, 2^63) on its own layers, so W22 = 5 2^124. c = W21 / W22 was formed through
@@ -827,7 +827,7 @@ the faults that the review showed in the draft, which took the reduced weight in
      - Form c as (W21 h22) h22 with h22 = rsqrt(W22). A group of two two-stream users takes 390
        cycles instead of 392, and a lone two-stream user, which runs the group order, 278
        instead of 276. Adopted.
-     - ``test-user`` ``S2_TEST``
+     - ``test-user`` ``test_group_two_streams_w22_above_2_125``
    * - S3
      - A single-stream user alone on a core with alpha = 3 2^-126, sigma^2 = 1 and HV = 2^63.8,
        so W = 2^127.6. With the reduced weight in [1, 4) its root lies in [1, 2), and the lone
@@ -837,7 +837,7 @@ the faults that the review showed in the draft, which took the reduced weight in
      - low
      - Reduce the weight to [1/4, 1) instead (a_k = floor(f_k / 2) + 1), so that no product with
        its root exceeds the other factor. Adopted.
-     - ``test-user`` ``S3_TEST``
+     - ``test-user`` ``test_lone_user_tiny_weight_w_2_127``
    * - S4
      - A value held below 2^-126 flushes where the quantity it stands for is in range. A user of
        one row with sigma^2 = 1, alpha = 2^127, its own part at 2^-60 and an interfering part at
