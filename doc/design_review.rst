@@ -137,7 +137,7 @@ large build), unit tests by the unit's make target and test.
      - The pivot is computed without cancellation as ``1 + |c|^2 + ||z_1 - c z_2||^2``,
        c = z_2^H z_1 / W_22.
      - ``test-user`` ``test_aligned_rows``; ``test_review.test_case15_equal_rows`` (every check
-       but mu); ``test_review.test_case15_mu``, an expected failure listed in the known issues
+       but mu); ``test_review.test_case15_mu`` (the job with its mu)
 
 Two later changes of the architecture were reviewed the same way, each from the requirements, the
 interface specification and the microarchitecture alone: the solver in reciprocal form, and the
@@ -566,8 +566,8 @@ review and the reading.
      - s_k follows the largest part of the user's rows as well as the noise, bounded so that the
        scaled noise stays at or above 2^-100 (Number formats). Here h_k + 4 is about 6 and the
        last term is floor((e_k + 100) / 2) = -13, so s_k = -13 and the scaled R'_k lies near
-       2^30. A pivot of the scaled R'_k saturates only where the diagonal of R'_k lies more than
-       2^226 above the noise (U6).
+       2^30. Under that rule a pivot of the scaled R'_k saturated only where the diagonal of R'_k
+       lay more than 2^226 above the noise (U6).
      - ``test_range_user.test_fixed_two_user_job``, ``test_noise_far_below_interference``,
        ``test_row_without_interference`` and ``test_strong_interference_in_scaled_range`` in both
        builds; ``test-user`` ``test_interference_2_129_above_noise``,

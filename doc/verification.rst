@@ -1676,9 +1676,9 @@ nothing to the coverage figures.
    * - 15
      - ``test_review.test_case15_equal_rows``, ``test_review.test_case15_mu``,
        ``test_user.test_aligned_rows``
-     - top-level job and unit rule. ``test_case15_equal_rows`` checks the job without its mu and
-       must pass. ``test_case15_mu`` compares that mu alone and is an expected failure (see the
-       README's known issues).
+     - top-level job and unit rule. ``test_case15_equal_rows`` checks the job without its mu.
+       ``test_case15_mu`` checks it with its mu, which follows the rounding of a B that is
+       singular up to rounding, so it passes where the block's mu matches a branch of the model.
 
 Release 1.0
 -----------

@@ -15,7 +15,6 @@ from port_bench import (
     REG_PUSH, REG_QLEVEL, REG_STATUS, bit, value_of,
 )
 from ust_bench import Bench, ID_VALUE
-from ust_check import check_job
 
 LATENCY_TARGET = 32_000
 UTIL_TARGET = 0.75
@@ -351,23 +350,15 @@ async def test_case15_equal_rows(dut):
     bench.assert_clean()
 
 
-# Expected to fail: B is singular up to rounding, so mu follows the rounding. The block's mu lies
-# below 2^-14 of the model's B_00, where the model's probe fails its pivot test, so neither the 5%
-# rule nor the flat-p rule takes it. The rest of the job must pass first, and a miss there is
-# raised as an error so that it cannot count as the expected failure.
-@cocotb.test(expect_fail=True)
+# B is singular up to rounding, so p at small mu and with it mu follow the rounding. The model's
+# own run and the block can end far apart (mu 39.4 against 0.018), and the job passes only where
+# the block matches a branch of the model at its open decisions.
+@cocotb.test()
 async def test_case15_mu(dut):
     bench = await Bench.create(dut)
     await bench.start()
-    try:
-        failures = await bench.run_jobs([equal_rows_job(bench)], compare_mu=False)
-        report(failures)
-        bench.assert_clean()
-    except AssertionError as error:
-        raise RuntimeError(f"the job fails a check other than mu\n{error}") from None
-    (expected, obs), = bench.observed
-    errors = check_job(expected, obs)
-    assert not errors, "with mu compared, no branch of the model that was tried matches:\n" + "\n".join(errors)
+    report(await bench.run_jobs([equal_rows_job(bench)]))
+    bench.assert_clean()
 
 
 @cocotb.test()
