@@ -771,8 +771,9 @@ led to. Both changed again later (section Weight split and row bound).
      - ``test_range_user.test_smallest_noise_in_scaled_range``,
        ``test_fixed_two_user_job_noise_2_235_below`` and
        ``test_noise_2_235_below_interference`` in both builds; ``test-user``
-       ``test_interference_2_235_above_noise``; ``test_range_user.test_scaled_pivot_saturates_numeric``
-       and ``test-user`` ``test_numeric_saturated_pivot`` with R'_k above the wide range
+       ``test_interference_2_235_above_noise``;
+       ``test_range_user.test_scaled_pivot_saturates_numeric`` and ``test-user``
+       ``test_numeric_saturated_pivot`` with R'_k above the wide range
 
 Weight split and row bound
 --------------------------
@@ -809,11 +810,11 @@ the faults that the review showed in the draft, which took the reduced weight in
      - A single-stream user of four rows alone on a core, sigma^2 = 2^-126, alpha = 1, rows 0
        to 2 of HV zero and row 3 holding its own layer at 2^61 and an interfering layer at
        2^63.3. The last term sets s = 0 and the last pivot of the scaled R'_k is 2^126.6. The
-       lone form summed |z_3|^2 as |x_3|^2 g_3^2, and g_3^2 = 1/p_3 flushes, so W = 1 against
+       lone form summed \|z_3\|^2 as \|x_3\|^2 g_3^2, and g_3^2 = 1/p_3 flushes, so W = 1 against
        1.0412, the rate is 0 against 0.0583 and D = 1 against 1.0204, with NUMERIC clear,
        inside the stated range.
      - medium
-     - Sum |z_3|^2 from z_3 itself, which is ready as early. The lone form keeps its 160 cycles.
+     - Sum \|z_3\|^2 from z_3 itself, which is ready as early. The lone form keeps its 160 cycles.
        Adopted.
      - ``test-user`` ``test_lone_user_last_pivot_above_2_126``
    * - S2

@@ -645,7 +645,8 @@ where a value, scaled or not, leaves the wide range.
   would take a scaled part to 2^61 or above, and the fourth term keeps every finite scaled part
   below 2^61, so every diagonal entry of the scaled R'_k is below 2^127. The scaled noise power
   then lies between 2^-126 and 2^-100, which the last term keeps, and a product of scaled parts
-  that flushes is below 2^-126 only. The scaled noise power therefore lies in [2^-126, 4) for every job.
+  that flushes is below 2^-126 only. The scaled noise power therefore lies in [2^-126, 4) for
+  every job.
 - The weight alpha_k enters step 2 as alpha_k 4^-a_k, with a_k = floor(f_k / 2) + 1 for f_k the
   unbiased exponent of alpha_k, so that it lies in [1/4, 1) and a product with its square root
   is never larger than the other factor. T_k is held as T_k 2^(s_k - a_k) and multiplied by

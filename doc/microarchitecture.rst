@@ -291,8 +291,8 @@ of four users in turn. The front end fills a group pair by pair and hands it to 
 last group of an iteration is split over both cores when it holds exactly two users and both cores
 are free, and the last pair holds one user when K is odd, so only the last two users can run alone.
 A core that takes a single user with one stream runs a second copy of the program, ordered for
-that user's latency rather than for throughput. ``ust_user`` takes user k as soon as ``mac_hv_rows`` covers its rows,
-reading them through ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*``
+that user's latency rather than for throughput. ``ust_user`` takes user k as soon as
+``mac_hv_rows`` covers its rows, reading them through ``user_mem``. It keeps T_k and D_k in its own registers, serves ``mac_t_*``
 and ``chol_d_*`` reads, and pulses ``user_done`` with ``user_wsr``, ``user_guard_fail``,
 ``user_converged`` and ``user_numeric``. The guard and convergence flags are zero in iteration 1,
 and convergence is never flagged with a zero threshold. A pivot of the scaled R' at or below zero is
@@ -304,15 +304,15 @@ The lone form forms NUM = p_3 W_k from the last pivot p_3 of the scaled R', so t
 does not wait for rsqrt(p_3). Its sum carries column 1 in the program word, and a saturated result
 of an add so marked also sets ``user_numeric``, because T_k is then lost (the interface
 specification states where, in "Number formats"). The lone form sums W_k itself as
-(1 + |z_0|^2 + |z_1|^2 + |z_2|^2) + |z_3|^2 from the scaled z_3, not from |x_3|^2 g_3^2, because
-g_3^2 = 1/p_3 flushes where p_3 passes 2^126. The group form takes c = W21 / W22 as (W21 h22) h22
-with h22 = rsqrt(W22) for the same reason. The cores take the square root of the weight from
-alpha_k 4^-a_k, which the core loads into register SQA with the fraction of alpha_k and the biased
-exponent 125 or 126, whichever has the parity of alpha_k's own. That root lies in [1/2, 1), so no
-product with it exceeds its other factor, and register ALPHA keeps alpha_k for the weighted rate.
-T and D may be read
-from the ``user_done`` cycle on. ``ust_user`` first looks at ``mac_hv_rows`` two cycles after its
-start, by which time ``ust_mac`` has cleared the count.
+(1 + \|z_0\|^2 + \|z_1\|^2 + \|z_2\|^2) + \|z_3\|^2 from the scaled z_3, not from
+\|x_3\|^2 g_3^2, because g_3^2 = 1/p_3 flushes where p_3 passes 2^126. The group form takes
+c = W21 / W22 as (W21 h22) h22 with h22 = rsqrt(W22) for the same reason. The cores take the
+square root of the weight from alpha_k 4^-a_k, which the core loads into register SQA with the
+fraction of alpha_k and the biased exponent 125 or 126, whichever has the parity of alpha_k's own.
+That root lies in [1/2, 1), so no product with it exceeds its other factor, and register ALPHA
+keeps alpha_k for the weighted rate. T and D may be read from the ``user_done`` cycle on.
+``ust_user`` first looks at ``mac_hv_rows`` two cycles after its start, by which time ``ust_mac``
+has cleared the count.
 
 A core issues at most one instruction a cycle, for one user of its group, and reads both operands
 from that user's bank of the register file in the cycle of issue. Results are forwarded from a
