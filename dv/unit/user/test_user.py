@@ -299,6 +299,29 @@ async def read_factors(dut, job):
     return t_got, d_got
 
 
+def port_matrices(job, k, t_got, d_got):
+    """User k's T and D as read through the ports, and every nonzero read where they have no
+    entry."""
+    nrx, nstr, l0 = job.nrx[k], job.nstr[k], job.layer0[k]
+    t_mat = np.zeros((nstr, nrx), dtype=complex)
+    d_mat = np.zeros((nstr, nstr), dtype=complex)
+    stray = []
+    for s in range(nstr):
+        for q in range(4):
+            bits = t_got[(l0 + s, q)]
+            if q < nrx:
+                t_mat[s, q] = cwf(bits)
+            elif bits:
+                stray.append(f"user {k} T[{l0 + s}, {q}] {bits:#x}, not zero")
+        low, high = d_got[l0 + s] & ((1 << 64) - 1), d_got[l0 + s] >> 64
+        d_mat[s, 0] = cwf(low)
+        if nstr == 2:
+            d_mat[s, 1] = cwf(high)
+        elif high:
+            stray.append(f"user {k} D high half {high:#x}, not zero")
+    return t_mat, d_mat, stray
+
+
 async def check_factors(dut, job, ref, skip_users=(), skip_t_users=()):
     """T and D through the read ports against the float64 factors."""
     t_got, d_got = await read_factors(dut, job)
@@ -306,22 +329,8 @@ async def check_factors(dut, job, ref, skip_users=(), skip_t_users=()):
     for k in range(job.k):
         if k in skip_users:
             continue
-        nrx, nstr, l0 = job.nrx[k], job.nstr[k], job.layer0[k]
-        t_mat = np.zeros((nstr, nrx), dtype=complex)
-        d_mat = np.zeros((nstr, nstr), dtype=complex)
-        for s in range(nstr):
-            for q in range(4):
-                bits = t_got[(l0 + s, q)]
-                if q < nrx:
-                    t_mat[s, q] = cwf(bits)
-                else:
-                    assert bits == 0, f"user {k} T[{l0 + s}, {q}] = {bits:#x}, not zero"
-            low, high = d_got[l0 + s] & ((1 << 64) - 1), d_got[l0 + s] >> 64
-            d_mat[s, 0] = cwf(low)
-            if nstr == 2:
-                d_mat[s, 1] = cwf(high)
-            else:
-                assert high == 0, f"user {k} D high half {high:#x}, not zero"
+        t_mat, d_mat, stray = port_matrices(job, k, t_got, d_got)
+        assert not stray, "\n".join(stray)
         for name, got, want in (("T", t_mat, ref[k]["t"]), ("D", d_mat, ref[k]["d"])):
             err = np.linalg.norm(got - want) / np.linalg.norm(want)
             if name == "T" and k in skip_t_users:
@@ -1473,22 +1482,8 @@ def factor_misses(job, ref, t_got, d_got):
     """T and D of every user through the read ports against float64, listed rather than raised."""
     misses = []
     for k in range(job.k):
-        nrx, nstr, l0 = job.nrx[k], job.nstr[k], job.layer0[k]
-        t_mat = np.zeros((nstr, nrx), dtype=complex)
-        d_mat = np.zeros((nstr, nstr), dtype=complex)
-        for s in range(nstr):
-            for q in range(4):
-                bits = t_got[(l0 + s, q)]
-                if q < nrx:
-                    t_mat[s, q] = cwf(bits)
-                elif bits:
-                    misses.append(f"user {k} T[{l0 + s}, {q}] {bits:#x}, not zero")
-            low, high = d_got[l0 + s] & ((1 << 64) - 1), d_got[l0 + s] >> 64
-            d_mat[s, 0] = cwf(low)
-            if nstr == 2:
-                d_mat[s, 1] = cwf(high)
-            elif high:
-                misses.append(f"user {k} D high half {high:#x}, not zero")
+        t_mat, d_mat, stray = port_matrices(job, k, t_got, d_got)
+        misses += stray
         for name, got, want in (("T", t_mat, ref[k]["t"]), ("D", d_mat, ref[k]["d"])):
             with np.errstate(invalid="ignore"):
                 err = np.linalg.norm(got - want) / np.linalg.norm(want)
